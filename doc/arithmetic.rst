@@ -1,0 +1,175 @@
+Keatite-MUD arithmetic
+======================
+
+This note gives every number format and every rounding step of the datapath, exactly enough for a bit-true model to reproduce each output byte. The algorithm is MMSE detection as in "Implicit vs. Explicit Approximate Matrix Inversion for Wideband Massive MU-MIMO Data Detection" (the FADE paper), sec. 2.3 and 3.1, with the max-log LLR of its eq. (2).
+
+Notation
+--------
+
+All quantities are integers unless a value is named. For an integer x and a shift s:
+
+- ``rnd(x, s)`` is ``floor((x + 2^(s-1)) / 2^s)`` for s > 0 (round half up, also for negative x) and ``x * 2^(-s)`` for s <= 0.
+- ``sat(x, n)`` clamps x to ``[-(2^(n-1) - 1), 2^(n-1) - 1]``. Note the symmetric range.
+- ``usat(x, n)`` clamps x to ``[0, 2^n - 1]``.
+- ``fold(x)`` is x for x >= 0 and ``-x - 1`` for x < 0.
+- ``nbits(x)`` for x >= 0 is the number of bits of x (``floor(log2 x) + 1``, and 0 for x = 0).
+- A complex operation applies to I and Q separately unless it is a product. A complex product is exact: ``(a + jb)(c + jd) = (ac - bd) + j(ad + bc)``, and ``conj`` negates Q.
+
+Ingress
+-------
+
+For each subcarrier the ingress computes two block-floating-point exponents, one over every H value of the subcarrier (all U layers, all B antennas, I and Q) and one over every sample (12 symbols, B antennas, I and Q):
+
+``m = OR of fold(v) over the set``, ``e = 0 if m = 0, else 15 - nbits(m)``
+
+so e is 0 to 14, and ``H' = H 2^eH`` and ``y' = y 2^ey`` stay within 16 bits.
+
+At the same time the ingress flags:
+
+- ``clip_channel`` when any H value of the subcarrier (layers 0 to U-1) is -32768 or +32767,
+- ``clip_sample[t]`` when any sample of symbol t is -32768 or +32767,
+- ``zero_column[l]`` when every H value of layer l (I and Q, all antennas) is zero.
+
+Gram array
+----------
+
+The array forms, exactly in 40-bit signed accumulators, for i <= j < U and t < 12:
+
+``G_ij = sum over b of conj(H'_bi) H'_bj``, ``M_it = sum over b of conj(H'_bi) y'_bt``
+
+The noise term aligned to the subcarrier is ``nq = usat(rnd(n0m, -(n0e + 2 eH)), 38)`` with n0m and n0e the mantissa and exponent of ``NOISE``. Then ``A_ii = G_ii + nq`` and ``A_ij = G_ij`` for i < j. Note that nq is 0 when the noise is below half an LSB^2 after alignment.
+
+Layer scaling
+~~~~~~~~~~~~~
+
+Each layer i that is not a zero column gets ``p_i = nbits(A_ii) - 1`` and ``e_i = floor(p_i / 2) + 1``, so that ``A_ii 2^(-2 e_i)`` lies in [1/4, 1). A'_ij is an 18-bit complex value in Q1.17:
+
+``A'_ij = sat(rnd(A_ij, e_i + e_j - 17), 18)`` for i <= j, and ``n'_i = usat(rnd(nq, 2 e_i - 17), 17)``
+
+A zero-column layer l gets ``e_l = 0``, ``A'_ll = 2^16``, ``A'_lj = A'_jl = 0`` for every j other than l, ``n'_l = 2^16`` and ``M_lt = 0``. The value of A' is E A E with ``E = diag(2^(-e_i))``.
+
+Matched filter scaling
+~~~~~~~~~~~~~~~~~~~~~~
+
+The 12 U matched-filter values share one exponent F per subcarrier:
+
+``L = max over i, t and I/Q of (nbits(fold(M_it)) - e_i)``, over the layers that are not zero columns and the components that are not zero, and ``F = L - 16``. When every such component is zero, F = 0.
+
+``Y_it = sat(rnd(M_it, e_i + F), 18)`` (zero for a zero-column layer)
+
+so that ``(E M)_it = Y_it 2^F``.
+
+Cholesky inversion
+------------------
+
+The engine factors A' = L L^H, inverts L and forms X = L^-H L^-1 = A'^-1. Values of A', L and the pivots are in Q.17 and every sum is exact.
+
+Factorization, for j = 0 to U-1:
+
+1. ``d = rnd(A'_jj 2^17 + D 2^17 - sum over k < j of |L_jk|^2, 17)`` with D the loading (0 on the first attempt). The attempt fails when ``d < 32`` (a pivot below 2^-12). Otherwise d is clamped to at most ``2^17 - 1``, which matters only for a loaded diagonal near 1.
+2. Normalize for the reciprocal square root: k is the smallest integer >= 0 with ``x = d 2^(1 + 2k) >= 2^16``, and ``r = rsqrt(x)`` (the table-and-Newton function below). The value ``1/sqrt(d / 2^17)`` is then ``r 2^(k - 17)``.
+3. For i > j: ``c = rnd(A'_ji* 2^17 - sum over k < j of L_ik conj(L_jk), 17)`` where ``A'_ji*`` is ``conj(A'_ji)`` read from the upper triangle, and ``L_ij = sat(rnd(c r, 17 - k), 18)``.
+
+The diagonal of L is never stored. The inverse diagonal is kept as ``Minv_j = r 2^k`` (Q.17).
+
+Inversion of L, with M = L^-1 lower triangular in Q9.17 (26-bit signed):
+
+- ``M_jj = r_j 2^(k_j)``.
+- For i > j, in increasing i: ``s = rnd(sum over k = j to i-1 of L_ik M_kj, 17)`` and ``M_ij = -rnd(s r_i, 17 - k_i)``. The attempt fails when I or Q of any M_ij is outside ``[-(2^25 - 1), 2^25 - 1]``.
+
+Explicit inverse, for i <= j: ``P_ij = sum over k >= j of conj(M_ki) M_kj`` exactly (Q.34). Then
+
+``Lx = max over i <= j and I/Q of nbits(fold(P_ij))``, ``sx = Lx - 17``, ``X_ij = sat(rnd(P_ij, sx), 18)``, ``xe = sx - 34``
+
+so that the value of A'^-1 is ``X 2^xe``. X is Hermitian and the lower triangle is the conjugate of the upper.
+
+Loading and failure
+~~~~~~~~~~~~~~~~~~~
+
+When the first attempt fails, the engine repeats the whole factorization with ``D = 2^9`` (2^-8 in Q.17) added to every diagonal entry and flags the subcarrier ``LOADED``. When the loaded attempt fails as well, X = 0, xe = 0, D = 0, and the subcarrier is flagged ``FAILED``.
+
+Equalization
+------------
+
+For every subcarrier, symbol t and layer i:
+
+``S_it = sum over j of X_ij Y_jt`` (exact complex, X_ij for i > j taken as ``conj(X_ji)``)
+
+``x_it = sat(rnd(S_it, e_i + ey - eH - xe - F - 12), 16)``
+
+x is the equalized symbol in the fixed symbol scale, unit constellation energy at 2^12 (the value is ``x / 2^12``).
+
+Gain and SINR
+-------------
+
+The noise fraction of layer i is ``nu_i = 1 - mu_i = (N0/Es + loading) (A^-1)_ii``, which is formed directly:
+
+``p_i = (n'_i + D) X_ii`` (unsigned, X_ii is real and positive)
+
+with value ``nu_i = p_i 2^(xe - 17)``.
+
+- ``nu16_i = min(rnd(p_i, 1 - xe), 2^16)`` and ``mu16_i = 2^16 - nu16_i``, the gain in Q0.16.
+- For the reciprocal, ``q = nbits(p_i)``, ``pn = floor(p_i 2^(18 - q))`` for q >= 18 read as ``floor(p_i / 2^(q - 18))``, so pn has its top bit at position 17, and ``g = recip(pn)``. The value of ``1/nu_i`` is ``g 2^(-q - xe)``. Write ``ge = -q - xe``.
+- When p_i = 0 (a failed subcarrier), g = 0, ge = 0 and mu16 = 0.
+- The SINR in Q8.8 is ``rho_i = usat(rnd(g, -ge - 8) - 256, 16)``, which is ``256 (1/nu - 1)``, the value mu/(1 - mu) of the FADE paper's sec. 2.3 for unit Es.
+
+LLR demapper
+------------
+
+Constellation
+~~~~~~~~~~~~~
+
+A layer with Qm = 2m bits (m = 1 to 4) is two Gray-coded PAM constellations with levels a at the odd integers ``-(2^m - 1)`` to ``2^m - 1``, scaled by 1/K with K^2 = 2, 10, 42 and 170. Bits 0, 2, 4, 6 of a symbol select the I level and bits 1, 3, 5, 7 the Q level as in 3GPP TS 38.211 sec. 5.1. For the I dimension with bits c0 = b0, c1 = b2, c2 = b4, c3 = b6 the level is
+
+- m = 1: ``a = 1 - 2 c0``
+- m = 2: ``a = (1 - 2 c0) (2 - (1 - 2 c1))``
+- m = 3: ``a = (1 - 2 c0) (4 - (1 - 2 c1) (2 - (1 - 2 c2)))``
+- m = 4: ``a = (1 - 2 c0) (8 - (1 - 2 c1) (4 - (1 - 2 c2) (2 - (1 - 2 c3))))``
+
+and likewise for Q with bits b1, b3, b5, b7.
+
+Per-layer scale
+~~~~~~~~~~~~~~~
+
+For each layer and subcarrier:
+
+``C = g W_m s`` with s the ``LLR_SCALE`` field and ``W_m = round(2^18 / K^2)`` = 131072, 26214, 6242 and 1542 for m = 1 to 4 (exact integer product)
+
+``nc = nbits(C)``, ``cm = floor(C / 2^(nc - 16))`` and ``t = nc - 16`` when nc > 16, else ``cm = C`` and ``t = 0``
+
+``csh = 54 - t - ge``
+
+Per bit
+~~~~~~~
+
+For each RE and each dimension (I or Q) with the equalized component x (16-bit):
+
+``kx = Kq_m x`` with ``Kq_m = round(2^12 K)`` = 5793, 12953, 26545 and 53405, and ``u = 256 mu16``
+
+For each bit c of the dimension, a0 is the level whose bit c is 0 and that minimizes ``|kx - u a|``, and a1 likewise with bit c equal to 1. Among levels at equal distance the smaller a is taken. Then
+
+``v = 2 kx - u (a0 + a1)``, ``LLR = sat(rnd((a0 - a1) v cm, csh), 8)``
+
+which is the FADE paper's eq. (2), ``rho (min over bit 1 - min over bit 0 of |x/mu - a/K|^2)``, multiplied by the LLR scale. A positive LLR favours bit 0.
+
+Erasure
+~~~~~~~
+
+The LLRs of layer l at (t, k) are zero when the subcarrier has ``clip_channel`` or ``FAILED``, when layer l is a zero column, or when symbol t has ``clip_sample``. The fault entry and the status counts follow ``doc/interface.rst``. The status SINR sum of layer l adds rho_l of every subcarrier where layer l is not erased for the whole subcarrier (that is, not ``clip_channel``, ``FAILED`` or a zero column).
+
+Reciprocal and reciprocal square root
+-------------------------------------
+
+Both are a 128-entry table and one Newton step. All shifts are of non-negative integers.
+
+``rsqrt(x)`` takes x of 18 bits with bits 17:16 not both zero (value x/2^18 in [1/4, 1)) and returns an unsigned Q1.17 value:
+
+- ``y0 = TRS[x >> 11]`` with ``TRS[i] = min(2^18 - 1, floor(2^17 / sqrt((i + 0.5) / 128) + 0.5))``
+- ``s = (y0 y0) >> 17``, ``w = (x s) >> 18``, ``u = max(3 2^17 - w, 0)``
+- result ``min((y0 u) >> 18, 2^18 - 1)``
+
+``recip(x)`` takes x of 18 bits with bit 17 set (value x/2^17 in [1, 2)) and returns an unsigned Q0.18 value:
+
+- ``y0 = TRC[x mod 2^17 >> 10]`` with ``TRC[i] = min(2^18 - 1, floor(2^18 / (1 + (i + 0.5) / 128) + 0.5))``
+- ``w = (x y0) >> 17``, ``u = max(2^19 - w, 0)``
+- result ``min((y0 u) >> 18, 2^18 - 1)``

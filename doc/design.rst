@@ -1,0 +1,142 @@
+Keatite-MUD design
+==================
+
+The block is a chain of units joined by SystemVerilog interfaces with modports. Every token carries a 2-bit job tag, the index of the job's entry in the four-entry context table, and units read job parameters from that table by tag. Jobs flow in ring order and each unit switches jobs at tile or subcarrier boundaries.
+
+.. code-block:: text
+
+   APB --> kt_regs <--> kt_job_queue --ctx--> (every unit)
+                          |  desc reads        ^ done
+                          v                    |
+   chn AXI <-- kt_dma_rd <-- kt_rd_arb <-- kt_tile_fetch --tile--> kt_ingress
+   smp AXI <-- kt_dma_rd <---------------------'                  |  ^ beats
+                 '------------------------------------------------'  |
+   kt_ingress --sc--> kt_gram --mat--> kt_bp_sched <--> kt_chol
+                                           | mat
+                                           v
+                                        kt_sme --re--> kt_demap --llr--> kt_pack --> kt_dma_wr --> wr AXI
+                                           '-------------stat---------------^
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - ``kt_regs``
+     - APB4 registers, interrupt status and enable, error log, ID and capability registers
+   * - ``kt_job_queue``
+     - descriptor fetch and checks, context table, job order, aborts, completion and consumer index
+   * - ``kt_tile_fetch``
+     - per RB, announces the tile to ingress, then one channel read per layer and one sample read per data symbol
+   * - ``kt_rd_arb``
+     - shares the channel port between descriptor fetch and channel tiles, alternating
+   * - ``kt_dma_rd``
+     - AXI4 read manager, 16 bursts outstanding, 4 KB splitting, error, timeout and abort handling
+   * - ``kt_dma_wr``
+     - AXI4 write manager, 16 bursts outstanding, 4 KB splitting, error and timeout handling
+   * - ``kt_ingress``
+     - tile buffers, block-floating-point exponents, clip and zero-column flags, beat and tile checks, subcarrier stream
+   * - ``kt_gram``
+     - Gram matrix with regularization, matched filter, layer scaling and renormalization
+   * - ``kt_bp_sched``
+     - subcarrier window, Cholesky dispatch with result space reserved, in-order feed of the small-matrix engine
+   * - ``kt_chol``
+     - factorization, reciprocal square root, inversion of L and explicit inverse, loading and retry, subcarriers interleaved
+   * - ``kt_sme``
+     - equalization, gain, SINR and LLR scale per layer, fault entry per subcarrier
+   * - ``kt_demap``
+     - max-log LLRs with NR Gray mapping, rounding, saturation and erasure
+   * - ``kt_pack``
+     - LLR gather and write, fault map, status record, write ordering
+
+Links
+-----
+
+All links are valid/ready handshakes unless stated otherwise, and every unit that stalls keeps its outputs stable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link
+     - From, to
+     - Content and order
+   * - ``kt_ctx_if``
+     - job queue, all
+     - context table, ``valid``, ``abort`` and first error per tag. ``abort`` is set by the first read error, timeout or sequence error of the job and stays set until the context is freed
+   * - ``kt_job_if``
+     - job queue, tile fetch and packer
+     - job starts in ring order. The packer sees every job, tile fetch only jobs with data. A job reaches the packer no later than tile fetch
+   * - ``kt_rd_if``
+     - tile fetch or job queue, DMA
+     - a request of 1 to 256 beats with a route (tag, destination, tile, row, first beat). The DMA returns each beat once with the route's beat index counting up, in any order between requests. Beats of aborted jobs and of bursts with an error are dropped and never returned. Responses have no ready
+   * - ``kt_tile_if``
+     - tile fetch, ingress
+     - announces a tile (tag, RB index, last of job) before any of its reads. Acceptance reserves the whole tile's buffer space: U channel rows of 3B/4 beats and 12 sample rows of 3B/8 beats
+   * - ``kt_err_if``
+     - DMA, ingress, job queue
+     - one event per error, with code, detail and address. ``fatal`` means the port is unusable
+   * - ``kt_sc_if``
+     - ingress, Gram array
+     - per subcarrier B/2 beats, antenna pairs in order, values already shifted by the exponents. Subcarriers of a job in order, jobs in ring order
+   * - ``kt_mat_if`` (gram)
+     - Gram array, scheduler
+     - per subcarrier U rows of A' (row i holds A'_ij for j >= i, zero elsewhere), then 12 rows of Y (row t holds Y_it), ``last`` on the final row
+   * - ``kt_mat_if`` (chol request)
+     - scheduler, Cholesky engine
+     - U rows of A' with the window slot
+   * - ``kt_mat_if`` (chol response)
+     - Cholesky engine, scheduler
+     - U full rows of X, the exponent xe and the loaded and failed flags, with the slot. Completions may return in any slot order. ``ready`` is always high, because result space is reserved before issue
+   * - ``kt_mat_if`` (sme)
+     - scheduler, small-matrix engine
+     - per subcarrier in subcarrier order, U rows of X then 12 rows of Y, with the complete equalization information
+   * - ``kt_re_if``
+     - small-matrix engine, demapper
+     - four layer-REs per beat: per subcarrier, per symbol, layers 4g to 4g+3. ``job_last`` marks the job's final beat
+   * - ``kt_llr_if``
+     - demapper, packer
+     - LLRs in the order of ``kt_re_if``
+   * - ``kt_stat_if``
+     - small-matrix engine, packer
+     - one record per subcarrier in order: fault entry, per-layer SINR and its validity, clipped RE count
+   * - ``kt_wr_if``
+     - packer, DMA
+     - requests in order, data beats in request order, one completion per request (``b_detail`` zero for OK)
+   * - ``kt_done_if``
+     - packer, job queue
+     - one pulse per status record once its write response arrived, no ready
+
+Busy and draining
+-----------------
+
+Each unit drives ``busy_tag``, one bit per tag, high while it holds any token of that job, its output register included. A unit's count of held tokens changes on the clock edge of the handshake that moves a token, so a token moving between two units is always counted by one of them. Tile fetch is busy for a job from its start until its last read is issued or the job is aborted. A DMA read manager is busy for a job while a request of the job waits or any of its bursts is outstanding and not timed out. The scheduler's bit covers tokens inside the Cholesky engine.
+
+When a job is aborted every unit drops its tokens. The packer writes the aborted job's status when the OR of all ``busy_tag`` bits for the tag is low and its own writes of the job have completed. The job queue frees the context after the status write completes, so a tag is never reused while any of its tokens is in flight.
+
+Shared blocks
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Behaviour
+   * - ``kt_rsqrt``
+     - 6 cycles of ``en``, input with bits 17:16 not both zero, Q1.17 result within 24 LSB (relative 9.0e-5) of the exact value (``make test-common_recip``)
+   * - ``kt_recip``
+     - 5 cycles of ``en``, input with bit 17 set, Q0.18 result within 5 LSB (relative 1.9e-5) (``make test-common_recip``)
+   * - ``kt_lzc``
+     - leading-zero count, WIDTH for a zero input
+   * - ``kt_ram_sp``
+     - read latency one cycle, no reset of the storage. Up to 4,096 bits in flops, above that ASAP7 fakeram7 tiles under ``KT_RAM_MACROS``
+   * - ``kt_ram_1r1w``
+     - as above with fakeregfile tiles. A read of the address written in the same cycle returns the old word
+   * - ``kt_fifo``
+     - first-word fall-through, one cycle from push to ``out_valid``, ``in_ready`` exactly when ``count < DEPTH``. Above 4,096 bits a ``kt_ram_1r1w`` with a two-entry output stage
+   * - ``kt_skid``
+     - two entries, registered ``in_ready``
+
+When ``en`` is low every stage of the two arithmetic blocks holds. Their tables are generated by ``rtl/common/gen_tables.py``.

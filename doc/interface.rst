@@ -1,0 +1,488 @@
+Keatite-MUD interface specification
+===================================
+
+Keatite-MUD is an uplink MMSE detector for 64-antenna massive-MIMO cells. Software places job descriptors in a ring in memory and rings a doorbell. For every descriptor the block reads 16-bit I/Q samples and channel estimates over two AXI4 read managers, equalizes every subcarrier of the allocation, and writes 8-bit max-log LLRs, a fault map and exactly one status record over an AXI4 write manager. This document fixes everything that is seen at the ports and in memory. The arithmetic is given bit-true in ``doc/arithmetic.rst``.
+
+We use these symbols throughout: B antennas (16, 32 or 64), U layers (1 to 16), N resource blocks (RBs) of the allocation, K = 12 N subcarriers, 12 data symbols per job, k the subcarrier index within the allocation (0 to K-1) and t the data symbol (0 to 11).
+
+Ports
+-----
+
+One clock and one synchronous active-low reset. All ports of ``kt_mud`` are flat.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - clock, 320 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1
+     - APB4 subordinate
+   * - ``apb_paddr``
+     - in
+     - 12
+     - byte address, bits 1:0 ignored
+   * - ``apb_pwdata``
+     - in
+     - 32
+     -
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - byte enables of a write
+   * - ``apb_pprot``
+     - in
+     - 3
+     - ignored
+   * - ``apb_prdata``
+     - out
+     - 32
+     -
+   * - ``apb_pready``, ``apb_pslverr``
+     - out
+     - 1
+     -
+   * - ``smp_ar*``, ``smp_r*``
+     - 
+     - 
+     - AXI4 read manager, 1024-bit data, 40-bit address, 4-bit ID. Samples
+   * - ``chn_ar*``, ``chn_r*``
+     - 
+     - 
+     - AXI4 read manager, 512-bit data, 40-bit address, 4-bit ID. Channel estimates and descriptors
+   * - ``wr_aw*``, ``wr_w*``, ``wr_b*``
+     - 
+     - 
+     - AXI4 write manager, 512-bit data, 40-bit address, 4-bit ID. LLRs, fault map, status
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt
+
+Each AXI4 manager drives ``ARID/AWID``, ``ADDR``, ``LEN``, ``SIZE``, ``BURST``, ``CACHE`` and ``PROT`` on its address channel, and ``WDATA``, ``WSTRB``, ``WLAST`` on the write data channel. ``SIZE`` is always the full bus width (3'b111 on the sample port, 3'b110 on the others), ``BURST`` is always INCR, ``CACHE`` is 4'b0011 and ``PROT`` is 3'b000. The rules below hold on every manager:
+
+- No burst crosses a 4 KB boundary, and no burst is longer than 256 beats.
+- At most 16 bursts are outstanding per port. An ID is reused only after the response of its previous burst has been received in full.
+- Read data of different IDs may be interleaved and may return in any order. ``RREADY`` is high whenever the block is out of reset.
+- Write data follows the order of the write addresses. A W beat may precede its AW handshake by at most the beats of one burst.
+- Every write beat's ``WSTRB`` enables exactly the bytes the block owns at that address, so bytes outside the output buffers are never modified.
+
+Reset
+-----
+
+While ``rst_n`` is low, every VALID and every READY output and ``apb_pready`` are low, so no port accepts a transfer. Reset clears every register, queue pointer, context, counter and error log entry. Outstanding AXI transactions are abandoned: a response that arrives after reset is not expected, so the memory system must be reset together with the block, as AXI requires. Reset does not change memory. A job in flight at reset has no status record and some of its outputs may have been written. The first cycle after ``rst_n`` rises accepts APB accesses.
+
+Registers
+---------
+
+The registers are 32 bits wide at word addresses. A write honours ``PSTRB``. An access to an address not listed returns ``PSLVERR`` (a read returns zero and a write changes nothing), as does a write to a read-only register. Every access completes with ``PREADY`` asserted in its first access cycle, so the block adds no wait states.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4B54_4D44
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x0001_0000
+   * - 0x008
+     - ``CAPS``
+     - RO
+     - [0] IDFT built, [1] precoder export built, [2] adaptive mode built, [3] approximate mode built, [31:16] Gram array lanes
+   * - 0x010
+     - ``CTRL``
+     - RW
+     - [0] ``ENABLE``: fetch descriptors. [1] ``HALT_CLEAR``: write 1 to leave the halted state (reads 0)
+   * - 0x014
+     - ``STAT``
+     - RO
+     - [0] ``BUSY``: a job is in a context. [1] ``HALTED``. [2] error log not empty
+   * - 0x020
+     - ``RING_BASE_LO``
+     - RW
+     - ring base address bits 31:8 (bits 7:0 read 0)
+   * - 0x024
+     - ``RING_BASE_HI``
+     - RW
+     - [7:0] ring base address bits 39:32
+   * - 0x028
+     - ``RING_SIZE``
+     - RW
+     - [12:0] number of descriptors, 2 to 4096. Reset 2
+   * - 0x02C
+     - ``PROD_IDX``
+     - RW
+     - [11:0] producer index (doorbell)
+   * - 0x030
+     - ``CONS_IDX``
+     - RO
+     - [11:0] consumer index
+   * - 0x034
+     - ``TIMEOUT``
+     - RW
+     - [23:0] AXI timeout in cycles, reset 65,536. Zero is not accepted
+   * - 0x040
+     - ``IRQ_STATUS``
+     - W1C
+     - [0] ``DONE``: a status record was written. [1] ``JOB_ERROR``: a status with a code other than OK was written. [2] ``FATAL``: a status write failed and the queue halted. [3] ``ERRLOG``: an entry entered the error log
+   * - 0x044
+     - ``IRQ_ENABLE``
+     - RW
+     - [3:0] enables for the bits of ``IRQ_STATUS``
+   * - 0x050
+     - ``ERRLOG_STAT``
+     - RO
+     - [4:0] entries held (0 to 16), [8] overflow: an entry was dropped because the log was full
+   * - 0x054
+     - ``ERRLOG_POP``
+     - WO
+     - any write removes the oldest entry and clears the overflow bit
+   * - 0x058
+     - ``ERRLOG_CODE``
+     - RO
+     - oldest entry: [7:0] completion code, [15:8] detail, [17:16] context tag
+   * - 0x05C
+     - ``ERRLOG_JOB``
+     - RO
+     - oldest entry: job ID
+   * - 0x060
+     - ``ERRLOG_ADDR_LO``
+     - RO
+     - oldest entry: address bits 31:0
+   * - 0x064
+     - ``ERRLOG_ADDR_HI``
+     - RO
+     - oldest entry: [7:0] address bits 39:32
+   * - 0x070
+     - ``JOBS_DONE``
+     - RO
+     - status records written since reset
+   * - 0x074
+     - ``JOBS_FAILED``
+     - RO
+     - status records with a code other than OK
+
+``irq`` is high while any bit of ``IRQ_STATUS`` and its enable are both set. ``RING_BASE_*`` and ``RING_SIZE`` accept writes only while ``ENABLE`` is low and ``STAT.BUSY`` is low; a write at another time returns ``PSLVERR`` and changes nothing. A write of ``PROD_IDX`` at or above ``RING_SIZE`` and a write of zero to ``TIMEOUT`` return ``PSLVERR`` and change nothing. An empty error log reads zero in every entry field.
+
+Descriptor ring
+---------------
+
+The ring holds ``RING_SIZE`` descriptors of 256 bytes at ``RING_BASE + 256 i``. The ring is empty when ``PROD_IDX`` equals ``CONS_IDX``, and software keeps at most ``RING_SIZE - 1`` descriptors in it. While ``ENABLE`` is high and not halted, the block fetches descriptors in ring order from ``CONS_IDX`` up to ``PROD_IDX``, at most four ahead of the oldest unfinished job, over the channel port. A descriptor is read once. ``CONS_IDX`` advances by one, modulo ``RING_SIZE``, when the status record of the descriptor at ``CONS_IDX`` has its write response. Jobs finish strictly in ring order.
+
+Clearing ``ENABLE`` stops fetching new descriptors. Jobs already fetched run to completion.
+
+Descriptor layout
+~~~~~~~~~~~~~~~~~
+
+All fields are little-endian 32-bit words. Bytes 0x80 to 0xFF are not read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x00
+     - ``CFG``
+     - [4:0] U, [6:5] antennas (0: 16, 1: 32, 2: 64), [9:8] mode (0 exact, 1 adaptive, 2 approximate), [13:10] base-point spacing S, [15:14] Neumann terms, [16] initializer (0: scalar alpha, 1: per-layer alpha), [17] precoder export, [31:18] zero
+   * - 0x04
+     - ``JOB_ID``
+     - echoed in the status record and the error log
+   * - 0x08
+     - ``ALLOC``
+     - [8:0] first RB, [24:16] N
+   * - 0x0C
+     - ``NOISE``
+     - [15:0] N0/Es mantissa (unsigned), [23:16] exponent (signed), value mantissa x 2^exponent in LSB^2 of H
+   * - 0x10
+     - ``TAU``
+     - [15:0] promotion threshold tau, unsigned Q0.16
+   * - 0x14
+     - ``LLR_SCALE``
+     - [15:0] LLR scale, unsigned Q4.12
+   * - 0x18
+     - ``MOD_LO``
+     - 4 bits per layer for layers 0 to 7 (layer 0 in [3:0]): 0 QPSK, 1 16QAM, 2 64QAM, 3 256QAM
+   * - 0x1C
+     - ``MOD_HI``
+     - the same for layers 8 to 15
+   * - 0x20
+     - ``WAVEFORM``
+     - [15:0] one bit per layer, 1 for DFT-s-OFDM
+   * - 0x24
+     - ``ALPHA``
+     - [15:0] initializer alpha, unsigned Q2.14
+   * - 0x28, 0x2C
+     - ``SMP_ADDR``
+     - sample base, bits 31:0 then [7:0] bits 39:32
+   * - 0x30
+     - ``SMP_STRIDE``
+     - bytes from one data symbol to the next
+   * - 0x38, 0x3C
+     - ``CHN_ADDR``
+     - channel base
+   * - 0x40
+     - ``CHN_STRIDE``
+     - bytes from one layer to the next
+   * - 0x48, 0x4C
+     - ``LLR_ADDR``
+     - LLR base
+   * - 0x50
+     - ``LLR_STRIDE``
+     - bytes from one layer's LLR buffer to the next
+   * - 0x58, 0x5C
+     - ``FAULT_ADDR``
+     - fault map base
+   * - 0x60, 0x64
+     - ``STATUS_ADDR``
+     - status record; bits 5:0 are ignored
+   * - 0x68, 0x6C
+     - ``SCRATCH_ADDR``
+     - DFT-s-OFDM scratch base
+   * - 0x78, 0x7C
+     - ``PRECODER_ADDR``
+     - precoder weight base
+
+Words 0x34, 0x44, 0x54 and 0x70 to 0x74 are reserved and not checked.
+
+Descriptor checks
+~~~~~~~~~~~~~~~~~
+
+The job queue checks every descriptor before any data traffic. The first failing check, in the order of this table, sets the detail byte of a ``BAD_DESCRIPTOR`` status. Such a job reads and writes nothing but its status record and adds an error log entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Detail
+     - Check
+   * - 1
+     - ``CFG`` bits 31:18 are zero
+   * - 2
+     - antennas code is 0, 1 or 2
+   * - 3
+     - U is 1 to 16 and not above B
+   * - 4
+     - mode is 0, 1 or 2
+   * - 5
+     - S is 1, 2, 3, 4, 6 or 12 (checked in adaptive mode only)
+   * - 6
+     - Neumann terms are 1, 2 or 3 (checked in approximate mode only)
+   * - 7
+     - N is 1 to 273 and first RB + N is at most 273
+   * - 8
+     - every modulation code of layers 0 to U-1 is 0 to 3
+   * - 9
+     - every DFT-s-OFDM layer has N = 2^a 3^b 5^c with N at most 270
+   * - 10
+     - ``SMP_ADDR`` and ``SMP_STRIDE`` are multiples of 128
+   * - 11
+     - ``CHN_ADDR`` and ``CHN_STRIDE`` are multiples of 64
+   * - 12
+     - ``LLR_ADDR`` and ``LLR_STRIDE`` are multiples of 64, and ``LLR_STRIDE`` is at least 144 N Qmax, with Qmax the largest Qm of layers 0 to U-1
+   * - 13
+     - ``FAULT_ADDR`` is a multiple of 64
+
+A descriptor that passes these checks but asks for a part the block does not contain completes with ``UNSUPPORTED`` and moves no data either. The parts are the IDFT (any DFT-s-OFDM layer), the precoder export, and the adaptive and approximate modes. ``CAPS`` tells which are built.
+
+Memory layouts
+--------------
+
+Every complex value in memory is 32 bits: I in bits 15:0 and Q in bits 31:16, two's complement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Address of one element
+     - Element
+   * - samples
+     - ``SMP_ADDR + t SMP_STRIDE + 4 (k B + b)``
+     - y of symbol t, subcarrier k, antenna b
+   * - channels
+     - ``CHN_ADDR + l CHN_STRIDE + 4 (k B + b)``
+     - H of layer l, subcarrier k, antenna b
+   * - LLRs
+     - ``LLR_ADDR + l LLR_STRIDE + Qm_l (12 N t + k) + j``
+     - signed 8-bit LLR of bit j of layer l at (t, k)
+   * - fault map
+     - ``FAULT_ADDR + 4 k``
+     - 32-bit fault entry of subcarrier k
+   * - status
+     - ``STATUS_ADDR`` with bits 5:0 cleared
+     - 128-byte status record
+
+For each RB the block reads one channel burst run per layer (12 B 4 bytes) and one sample burst run per data symbol (12 B 4 bytes). Runs are split into bursts at 4 KB boundaries. Bit j of an LLR follows the bit order of 3GPP TS 38.211 sec. 5.1 for the layer's modulation, so bit 0 is the first bit mapped onto the symbol. A positive LLR favours the bit value 0. An erased LLR is zero.
+
+Every byte of the LLR buffers (U layers, 144 N Qm_l bytes each) and of the fault map (48 N bytes) is written exactly once per job that completes with ``OK`` or ``WRITE_ERROR``. A job that ends with any other code may have written any part of them.
+
+Fault entry
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Meaning
+   * - 15:0
+     - ``LAYERS``
+     - layers flagged at this subcarrier
+   * - 16
+     - ``CLIP_SAMPLE``
+     - a sample of some data symbol clipped. Every layer of those REs is erased
+   * - 17
+     - ``CLIP_CHANNEL``
+     - a channel value clipped. Every layer is flagged and erased
+   * - 18
+     - ``ZERO_COLUMN``
+     - some layer has an all-zero channel column. That layer is flagged and erased
+   * - 19
+     - ``LOADED``
+     - the factorization needed diagonal loading. Every layer is flagged, and LLRs are kept
+   * - 20
+     - ``FAILED``
+     - the loaded factorization failed too. Every layer is flagged and erased
+   * - 21
+     - ``PROMOTED``
+     - the subcarrier was promoted to a base point (adaptive mode)
+   * - 31:22
+     - 
+     - zero
+
+A clipped value is -32768 or +32767 in either I or Q. ``LAYERS`` includes a layer for ``CLIP_SAMPLE`` only when every data symbol of the subcarrier clipped.
+
+Status record
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Field
+   * - 0x00
+     - ``JOB_ID``
+   * - 0x04
+     - [7:0] completion code, [15:8] detail, [31:16] ring index of the descriptor
+   * - 0x08, 0x0C
+     - failing address bits 31:0, then [7:0] bits 39:32 (zero when there is none)
+   * - 0x10
+     - [15:0] subcarriers with a non-zero ``LAYERS`` field, [31:16] REs with a clipped sample
+   * - 0x14
+     - [15:0] ``LOADED`` subcarriers, [31:16] ``FAILED`` subcarriers
+   * - 0x18
+     - [15:0] promoted subcarriers, [31:16] zero
+   * - 0x1C
+     - cycles from the descriptor's arrival to the status write, saturating
+   * - 0x20 to 0x3F
+     - zero
+   * - 0x40 + 4 l
+     - SINR sum of layer l, 0 for layers at or above U
+
+The SINR sum of a layer adds the layer's post-equalization SINR in unsigned Q8.8 over every subcarrier of the allocation where that layer is not erased (``doc/arithmetic.rst`` defines each term). It saturates at 2^32 - 1. The mean SINR of the layer is the sum divided by 256 K. Counts and sums are zero in a record whose code is not ``OK`` or ``WRITE_ERROR``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Cause
+   * - 0
+     - ``OK``
+     -
+   * - 1
+     - ``BAD_DESCRIPTOR``
+     - a descriptor check failed (detail gives which)
+   * - 2
+     - ``UNSUPPORTED``
+     - the descriptor asks for a part not built
+   * - 3
+     - ``ABORTED``
+     - a read of the job returned SLVERR (detail 1) or DECERR (detail 2), or a read burst saw no beat for ``TIMEOUT`` cycles (detail 3). The address is the burst's start address
+   * - 4
+     - ``SEQUENCE_ERROR``
+     - a read burst ended with a beat count different from its length (detail 1: RLAST early, 2: RLAST missing on the last beat), or a beat arrived for a tile that was not requested (detail 3)
+   * - 5
+     - ``WRITE_ERROR``
+     - a write of the job returned SLVERR or DECERR (detail 1, 2) or no response for ``TIMEOUT`` cycles (detail 3). Every write of the job was still issued
+   * - 6
+     - ``DESC_READ_ERROR``
+     - the descriptor fetch returned an error or timed out. No status record is written, because the status address is unknown. The code appears in the error log only
+
+Errors and aborts
+-----------------
+
+A read error, a read timeout or a sequence error aborts the job. The block issues no further reads for it, discards the beats of its bursts still in flight, drops every token of the job in every unit, and writes its status record once no unit holds any token of the job. Later jobs, whether already in flight or not, are not disturbed and complete normally. An aborted job's context is freed only after its status has its write response and no unit holds a token of the job, so its tag cannot be reused while any of its data is in flight.
+
+A read burst that times out is counted as ended for its job, but its ID stays reserved until its response arrives, and that late response is discarded. Write address, write data and write response waits are timed out in the same way. A timed-out write response marks the job ``WRITE_ERROR`` and its ID stays reserved until the response arrives. When all 16 IDs of a port are reserved by timed-out bursts for ``TIMEOUT`` cycles, the port is unusable: the block logs a fatal entry, sets ``FATAL`` and halts.
+
+A descriptor fetch that fails leaves the descriptor's own fields unknown. The job then ends with code ``DESC_READ_ERROR``, an error log entry and a ``FATAL`` interrupt, and the queue halts without writing a status record, since no valid status address is known. ``CONS_IDX`` does not advance past that descriptor. Software repairs the ring, clears the halt and the block fetches the same descriptor again.
+
+A status write that fails (error response or timeout) adds an error log entry and sets ``FATAL``, and the queue halts before the next job's first write. ``CONS_IDX`` advances past the failed job. Writing ``HALT_CLEAR`` resumes the queue.
+
+Every error that ends a job with a code other than ``OK`` adds one error log entry with the code, detail, job ID and address. The log holds 16 entries. When it is full a new entry is dropped and the overflow bit is set.
+
+Flags that do not end the job (clipping, zero columns, loading, failed factorizations) appear in the fault map and the status counts and never in the error log.
+
+Ordering
+--------
+
+- Every write of job n is issued before any write of job n+1.
+- The status record of a job is issued after every other write of the job has its write response, and status records are written in ring order. Exactly one status record is written per descriptor, except for a failed descriptor fetch as stated above.
+- Within a job, the LLRs of one layer and symbol are written in subcarrier order. The order of writes across layers and symbols, and between LLRs and the fault map, is free.
+- Two jobs whose output buffers overlap leave the overlapping bytes in an unspecified state, because writes of different IDs may complete in any order.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``IRQ_STATUS`` write of 1 in the cycle an event sets the same bit
+     - the bit stays set
+   * - ``ERRLOG_POP`` in the cycle a new entry arrives
+     - both take effect. A full log accepts the new entry because the pop frees a place
+   * - error log entries from several units in one cycle
+     - all are logged, in a free order
+   * - ``PROD_IDX`` written while a fetch is in progress
+     - the new value is used from the next cycle
+   * - a descriptor fetch and a channel tile read both ready to issue
+     - they alternate, so both progress
+   * - a second error on a job already aborted
+     - ignored. The first error sets the code, detail and address
+   * - a write error and a read error on the same job
+     - the read error's code wins, because the job is aborted
+   * - ``ENABLE`` cleared while descriptors are being fetched
+     - fetches already issued complete and their jobs run
+
+Cycle bound
+-----------
+
+Every job completes within
+
+``T = 4000 + 4 (Lr + Lw) + 3 K c``
+
+cycles of its descriptor's arrival, with Lr the read latency and Lw the write response latency of the memory in cycles, and c the per-subcarrier interval of the slowest unit:
+
+``c = max( B/2, ceil(B (U (U+1)/2 + 12 U) / lanes), 3 U, C(U) )``
+
+C(U) is the Cholesky engine's interval per subcarrier: 33 cycles for U up to 8 and 82 cycles for U from 9 to 16. The factor 3 covers ready withheld on up to 10% of cycles and pipeline fill. A job that waits behind an earlier job counts from the earlier job's completion. The testbench checks this bound for every job.
