@@ -1,0 +1,195 @@
+// Two-port RAM wrapper with one read and one write port and one cycle of read latency.
+module kt_ram_1r1w #(
+    parameter int WIDTH = 64,
+    parameter int DEPTH = 128,
+    parameter int FLOP_MAX_BITS = 4096,
+    localparam int ADDR_WIDTH = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic                  clk,
+    input  logic                  rd_en,
+    input  logic [ADDR_WIDTH-1:0] rd_addr,
+    output logic [     WIDTH-1:0] rd_data,
+    input  logic                  wr_en,
+    input  logic [ADDR_WIDTH-1:0] wr_addr,
+    input  logic [     WIDTH-1:0] wr_data
+);
+
+  // MACRO SELECTION
+  typedef enum int {
+    FAKEREGFILE_32X46,
+    FAKEREGFILE_64X64,
+    FAKEREGFILE_128X64
+  } macro_e;
+
+  localparam int MACRO_COUNT = 3;
+  localparam longint HALO_NM = 4000;  // 2 um placement halo on each side
+
+  function automatic int macro_depth(macro_e macro);
+    case (macro)
+      FAKEREGFILE_32X46: return 32;
+      FAKEREGFILE_64X64: return 64;
+      default: return 128;
+    endcase
+  endfunction
+
+  function automatic int macro_width(macro_e macro);
+    case (macro)
+      FAKEREGFILE_32X46: return 46;
+      default: return 64;
+    endcase
+  endfunction
+
+  // Footprint in square nanometres, halo included, from the platform LEF.
+  function automatic longint macro_area(macro_e macro);
+    case (macro)
+      FAKEREGFILE_32X46: return (6080 + HALO_NM) * (16800 + HALO_NM);
+      FAKEREGFILE_64X64: return (8360 + HALO_NM) * (28000 + HALO_NM);
+      default: return (8360 + HALO_NM) * (33600 + HALO_NM);
+    endcase
+  endfunction
+
+  function automatic int ceil_div(int numerator, int denominator);
+    return (numerator + denominator - 1) / denominator;
+  endfunction
+
+  function automatic macro_e best_macro();
+    macro_e best = FAKEREGFILE_32X46;
+    longint best_area = -1;
+    for (int index = 0; index < MACRO_COUNT; index++) begin
+      macro_e candidate = macro_e'(index);
+      int tiles = ceil_div(WIDTH, macro_width(candidate)) * ceil_div(DEPTH, macro_depth(candidate));
+      longint area = longint'(tiles) * macro_area(candidate);
+      if (best_area < 0 || area < best_area) begin
+        best = candidate;
+        best_area = area;
+      end
+    end
+    return best;
+  endfunction
+
+`ifdef KT_RAM_MACROS
+  localparam bit MACROS_ENABLED = 1'b1;
+`else
+  localparam bit MACROS_ENABLED = 1'b0;
+`endif
+  localparam bit USE_MACROS = MACROS_ENABLED && (WIDTH * DEPTH > FLOP_MAX_BITS);
+
+  if (!USE_MACROS) begin : g_array
+
+    // FLOP ARRAY
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (wr_en) begin
+        mem[wr_addr] <= wr_data;
+      end
+    end
+
+    // A read of the address written in the same cycle returns the old word.
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_data <= mem[rd_addr];
+      end
+    end
+
+  end else begin : g_macros
+
+    // TILING
+    localparam macro_e MACRO = best_macro();
+    localparam int MACRO_DEPTH = macro_depth(MACRO);
+    localparam int MACRO_WIDTH = macro_width(MACRO);
+    localparam int MACRO_ADDR_WIDTH = $clog2(MACRO_DEPTH);
+    localparam int COLUMNS = ceil_div(WIDTH, MACRO_WIDTH);
+    localparam int ROWS = ceil_div(DEPTH, MACRO_DEPTH);
+    localparam int ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int WIDE_ADDR_WIDTH = MACRO_ADDR_WIDTH + ROW_WIDTH;
+
+    logic [WIDE_ADDR_WIDTH-1:0] wide_rd_addr;
+    logic [WIDE_ADDR_WIDTH-1:0] wide_wr_addr;
+    logic [MACRO_ADDR_WIDTH-1:0] tile_rd_addr;
+    logic [MACRO_ADDR_WIDTH-1:0] tile_wr_addr;
+    logic [ROW_WIDTH-1:0] rd_row;
+    logic [ROW_WIDTH-1:0] wr_row;
+    logic [ROW_WIDTH-1:0] read_row;
+    logic [COLUMNS*MACRO_WIDTH-1:0] wide_wr_data;
+    logic [COLUMNS*MACRO_WIDTH-1:0] row_rd_data[ROWS];
+
+    assign wide_rd_addr = WIDE_ADDR_WIDTH'(rd_addr);
+    assign wide_wr_addr = WIDE_ADDR_WIDTH'(wr_addr);
+    assign tile_rd_addr = wide_rd_addr[MACRO_ADDR_WIDTH-1:0];
+    assign tile_wr_addr = wide_wr_addr[MACRO_ADDR_WIDTH-1:0];
+    assign rd_row = wide_rd_addr[MACRO_ADDR_WIDTH+:ROW_WIDTH];
+    assign wr_row = wide_wr_addr[MACRO_ADDR_WIDTH+:ROW_WIDTH];
+    assign wide_wr_data = (COLUMNS * MACRO_WIDTH)'(wr_data);
+
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic tile_ren;
+      logic tile_wen;
+
+      assign tile_ren = rd_en && (rd_row == ROW_WIDTH'(r));
+      assign tile_wen = wr_en && (wr_row == ROW_WIDTH'(r));
+
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        logic [MACRO_WIDTH-1:0] tile_wdata;
+        logic [MACRO_WIDTH-1:0] tile_rdata;
+
+        assign tile_wdata = wide_wr_data[c*MACRO_WIDTH+:MACRO_WIDTH];
+        assign row_rd_data[r][c*MACRO_WIDTH+:MACRO_WIDTH] = tile_rdata;
+
+        case (MACRO)
+          FAKEREGFILE_32X46: begin : g_tile
+            fakeregfile_32x46 u_macro (
+                .rclk(clk),
+                .ren_in(tile_ren),
+                .raddr_in(tile_rd_addr),
+                .rdata_out(tile_rdata),
+                .wclk(clk),
+                .wen_in(tile_wen),
+                .waddr_in(tile_wr_addr),
+                .wdata_in(tile_wdata),
+                .wmask_in('1)
+            );
+          end
+          FAKEREGFILE_64X64: begin : g_tile
+            fakeregfile_64x64 u_macro (
+                .rclk(clk),
+                .ren_in(tile_ren),
+                .raddr_in(tile_rd_addr),
+                .rdata_out(tile_rdata),
+                .wclk(clk),
+                .wen_in(tile_wen),
+                .waddr_in(tile_wr_addr),
+                .wdata_in(tile_wdata),
+                .wmask_in('1)
+            );
+          end
+          default:
+          begin : g_tile
+            fakeregfile_128x64 u_macro (
+                .rclk(clk),
+                .ren_in(tile_ren),
+                .raddr_in(tile_rd_addr),
+                .rdata_out(tile_rdata),
+                .wclk(clk),
+                .wen_in(tile_wen),
+                .waddr_in(tile_wr_addr),
+                .wdata_in(tile_wdata),
+                .wmask_in('1)
+            );
+          end
+        endcase
+      end
+    end
+
+    // READ ROW MUX
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        read_row <= rd_row;
+      end
+    end
+
+    assign rd_data = WIDTH'(row_rd_data[read_row]);
+
+  end
+
+endmodule

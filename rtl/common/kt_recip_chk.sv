@@ -1,0 +1,41 @@
+// Assertions and cover points for kt_recip, attached by bind.
+module kt_recip_chk #(
+    parameter  int TAG_WIDTH  = 8,
+    localparam int DATA_WIDTH = 18
+) (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  en,
+    input logic                  in_valid,
+    input logic [ TAG_WIDTH-1:0] in_tag,
+    input logic [DATA_WIDTH-1:0] in_data,
+    input logic                  out_valid,
+    input logic [ TAG_WIDTH-1:0] out_tag,
+    input logic [DATA_WIDTH-1:0] out_data
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n); a_control_known :
+  assert property (!$isunknown({en, in_valid, out_valid}));
+
+  a_input_normalized :
+  assert property (en && in_valid |-> in_data[DATA_WIDTH-1]);
+
+  a_input_known :
+  assert property (en && in_valid |-> !$isunknown({in_tag, in_data}));
+
+  a_output_known :
+  assert property (out_valid |-> !$isunknown({out_tag, out_data}));
+
+  a_hold_when_stalled :
+  assert property (!en |=> $stable(out_valid) && $stable(out_data) && $stable(out_tag));
+
+  c_stall_with_output :
+  cover property (out_valid && !en);
+
+  c_saturated_output :
+  cover property (out_valid && out_data == '1);
+
+endmodule
