@@ -1,0 +1,162 @@
+BUILD_DIR ?= build
+JOBS      ?= 2
+SEED      ?= 1
+FLOW_HOME ?= /opt/orfs/flow
+
+TOOLS_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+REPO_DIR  := $(abspath $(TOOLS_DIR)/..)
+BUILD_ABS  = $(abspath $(BUILD_DIR))
+
+# DESIGN
+TOP           ?= kt_mud
+RTL_F         ?= rtl/kt_mud.f
+PARAMS        ?=
+SYNTH_DEFINES ?= KT_RAM_MACROS
+
+ELAB_BUILDS    ?= default min
+ELAB_F_default ?= rtl/kt_mud.f
+ELAB_F_min     ?= rtl/kt_mud_min.f
+CLOCK_GATE     ?=
+
+PNR_UNITS  ?=
+PNR_F      ?= $(RTL_F)
+PNR_CONFIG ?= $(REPO_DIR)/syn/config.mk
+
+EQ_UNIT   ?=
+EQ_F      ?= $(PNR_F)
+EQ_PARAMS ?= $(PNR_PARAMS_$(EQ_UNIT))
+EQ_CLOCKS ?= clk
+EQ_RESET  ?=
+
+SIM_F           ?= dv/tb/kt_tb.f
+SIM_TOP         ?= kt_tb
+SIM_DPI_F       ?=
+SIM_RANDOM_INIT ?=
+SIM_ARGS        ?=
+
+# LIBRARIES
+ASAP7_DIR  := $(FLOW_HOME)/platforms/asap7
+ASAP7_LIBS := $(addprefix $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_, \
+                AO_RVT_SS_nldm_211120.lib.gz \
+                INVBUF_RVT_SS_nldm_220122.lib.gz \
+                OA_RVT_SS_nldm_211120.lib.gz \
+                SEQ_RVT_SS_nldm_220123.lib \
+                SIMPLE_RVT_SS_nldm_211120.lib.gz)
+RAM_MACROS ?= $(sort $(shell grep -rhoE 'fake(ram7|ram|regfile)_[0-9]+x[0-9]+' $(REPO_DIR)/rtl 2>/dev/null))
+SYNTH_LIBS  = $(ASAP7_LIBS) $(foreach macro,$(RAM_MACROS),$(ASAP7_DIR)/lib/NLDM/$(macro).lib)
+DONT_USE   := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SDC        := $(REPO_DIR)/syn/constraints.sdc
+LAYPNR     ?= $(shell command -v laypnr)
+
+RECORD_CHECK = python3 $(TOOLS_DIR)/run_record.py
+
+empty :=
+space := $(empty) $(empty)
+comma := ,
+yaml_list = $(subst $(space),$(comma)$(space),$(strip $(foreach word,$(1),'$(word)')))
+
+# SYNTHESIS RUN
+# Arguments are the output stem, top, file list, parameters and extra words.
+# The macro libraries are read last because the first library sets the time
+# unit. --same-polarity keeps each register in its written sense, which the
+# equivalence check needs.
+define gatesyn_run
+rm -f $(1).run.json; gatesyn --run-record $(1).run.json --top $(2) $(addprefix --lib ,$(SYNTH_LIBS)) --sdc $(SDC) \
+  $(foreach pattern,$(DONT_USE),--dont-use '$(pattern)') --same-polarity --threads $(JOBS) \
+  --stat $(1).stat -o $(1).v $(addprefix -D,$(SYNTH_DEFINES)) $(addprefix -G,$(4)) $(5) -f $(3) > $(1).log 2>&1; \
+  status=$$?; grep -E '^(ERROR|Warning|Note: \[FLOW-04)' $(1).log; $(RECORD_CHECK) $(1).run.json $$status
+endef
+
+.PHONY: elab synth pnr sim-poppy eqcheck
+
+# ELABORATION CHECK
+elab: $(addprefix elab-,$(ELAB_BUILDS))
+
+elab-%:
+	$(if $(ELAB_F_$*),,$(error ELAB_F_$* names no file list))
+	@mkdir -p $(BUILD_DIR)/elab
+	@rm -f $(BUILD_DIR)/elab/$*.run.json
+	@gatesyn --run-record $(BUILD_DIR)/elab/$*.run.json lint --top $(TOP) --rules chip --no-latches \
+	  $(if $(CLOCK_GATE),--blackbox $(CLOCK_GATE) --gate $(CLOCK_GATE)) \
+	  $(addprefix -G,$(PARAMS) $(ELAB_PARAMS_$*)) -f $(ELAB_F_$*) > $(BUILD_DIR)/elab/$*.log 2>&1; \
+	  status=$$?; grep -E '^(ERROR|Warning)' $(BUILD_DIR)/elab/$*.log; \
+	  $(RECORD_CHECK) $(BUILD_DIR)/elab/$*.run.json $$status
+
+# SYNTHESIS
+synth:
+	@mkdir -p $(BUILD_DIR)/synth
+	@$(call gatesyn_run,$(BUILD_DIR)/synth/$(TOP),$(TOP),$(RTL_F),$(PARAMS))
+	@rm -f $(BUILD_DIR)/synth/report.run.json
+	@gatesyn --run-record $(BUILD_DIR)/synth/report.run.json $(TOOLS_DIR)/synth_report.tcl \
+	  $(TOP) $(BUILD_DIR)/synth/$(TOP).v $(SDC) $(BUILD_DIR)/synth/$(TOP).stat \
+	  $(BUILD_DIR)/synth/summary.txt $(SYNTH_LIBS) > $(BUILD_DIR)/synth/timing.rpt 2>&1; \
+	  $(RECORD_CHECK) $(BUILD_DIR)/synth/report.run.json $$?
+	@grep -q '^Note: \[FLOW-040\]' $(BUILD_DIR)/synth/$(TOP).log || { echo "no FLOW-040 result line"; exit 1; }
+	@sed -n 's/^Note: \[FLOW-040\] /estimate         /p' $(BUILD_DIR)/synth/$(TOP).log >> $(BUILD_DIR)/synth/summary.txt
+	@cat $(BUILD_DIR)/synth/summary.txt
+
+# LAYOUT
+# The flow's own make is started with an empty MAKEFLAGS, so that the
+# variables given to this make do not reach it.
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	$(if $(PNR_UNITS),,$(error PNR_UNITS names no unit))
+
+pnr-%:
+	@rm -rf $(BUILD_DIR)/pnr/$*
+	@mkdir -p $(BUILD_DIR)/pnr/$*/netlist
+	@$(call gatesyn_run,$(BUILD_DIR)/pnr/$*/netlist/$*,$*,$(PNR_F),$(PNR_PARAMS_$*))
+	@test -x "$(LAYPNR)" || { echo "router not found"; exit 1; }
+	MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+	  DESIGN_NAME=$* WORK_HOME=$(BUILD_ABS)/pnr/$* FLOW_HOME=$(FLOW_HOME) \
+	  SYNTH_NETLIST_FILES=$(BUILD_ABS)/pnr/$*/netlist/$*.v \
+	  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(JOBS) > $(BUILD_DIR)/pnr/$*/flow.log 2>&1 || \
+	  { tail -30 $(BUILD_DIR)/pnr/$*/flow.log; exit 1; }
+	@python3 $(TOOLS_DIR)/pnr_summary.py $(BUILD_DIR)/pnr/$* $* > $(BUILD_DIR)/pnr/$*/summary.txt; \
+	  status=$$?; cat $(BUILD_DIR)/pnr/$*/summary.txt; exit $$status
+
+# SIMULATION
+sim-poppy:
+	@mkdir -p $(BUILD_DIR)/poppy
+	poppy sim --cache $(BUILD_DIR)/poppy -f $(SIM_F) $(if $(SIM_DPI_F),-f $(SIM_DPI_F)) \
+	  --top $(SIM_TOP) --seed $(SEED) \
+	  $(if $(SIM_RANDOM_INIT),--two-state=random:$(SEED) --two-state-module $(SIM_RANDOM_INIT)) \
+	  $(SIM_ARGS)
+
+# EQUIVALENCE
+# The checker refuses inputs in its working folder and paths through links,
+# so it runs in the real folder with everything under out/.
+EQ_DIR = $(BUILD_ABS)/eqcheck/$(EQ_UNIT)
+
+eqcheck:
+	$(if $(EQ_UNIT),,$(error EQ_UNIT names no unit))
+	@rm -rf $(EQ_DIR)
+	@mkdir -p $(EQ_DIR)/out
+	@$(call gatesyn_run,$(EQ_DIR)/out/net,$(EQ_UNIT),$(EQ_F),$(EQ_PARAMS),--stages $(EQ_DIR)/out/st)
+	@rm -f $(EQ_DIR)/ref.run.json
+	@gatesyn --run-record $(EQ_DIR)/ref.run.json ref --top $(EQ_UNIT) $(addprefix --lib ,$(SYNTH_LIBS)) \
+	  -o $(EQ_DIR)/out/ref.v --findings $(EQ_DIR)/out/ref.findings \
+	  $(addprefix -D,$(SYNTH_DEFINES)) $(addprefix -G,$(EQ_PARAMS)) -f $(EQ_F) > $(EQ_DIR)/ref.log 2>&1; \
+	  $(RECORD_CHECK) $(EQ_DIR)/ref.run.json $$?
+	@grep -E '^(x|z|undriven|full_case|parallel_case|latch) ' $(EQ_DIR)/out/ref.findings || true
+	@{ echo "input_paths:"; \
+	   echo "  - ['out/ref.v', 'out/ref.v.boxes']"; \
+	   echo "  - ['out/net.v', 'out/ref.v.boxes']"; \
+	   echo "verilog_design1_top: '$(EQ_UNIT)'"; \
+	   echo "verilog_design2_top: '$(EQ_UNIT)'"; \
+	   echo "liberty_files: [$(call yaml_list,$(realpath $(SYNTH_LIBS)))]"; \
+	   echo "mode: replace"; \
+	   echo "golden_x: free"; \
+	   echo "coarse_cells: true"; \
+	   echo "clock: [$(call yaml_list,$(EQ_CLOCKS))]"; \
+	   echo "hints: ['out/st']"; \
+	   $(if $(EQ_RESET),echo "reset: {$(EQ_RESET)}"; echo "reset_cycles: 2";) \
+	   echo "threads: $(JOBS)"; \
+	   echo "budget_wall_s: 3600"; \
+	   echo "report_json: 'report.json'"; } > $(EQ_DIR)/job.yaml
+	cd $$(realpath $(EQ_DIR)) && eqcheck --config job.yaml > eqcheck.log 2>&1; \
+	  status=$$?; grep -E 'Verdict|ERROR|error' $(EQ_DIR)/eqcheck.log; exit $$status
+
+# TOOL PRESENCE
+.PHONY: tools-check
+tools-check:
+	@for tool in gatesyn poppy; do command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
