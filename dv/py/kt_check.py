@@ -1,0 +1,239 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+
+import kt_float  # noqa: E402
+import kt_layout  # noqa: E402
+
+DEFAULT_TARGET_DB = -40.0
+DEFAULT_CHECKS = ("symbols", "flags", "status")
+MEMORY_CHECKS = ("llr_sign", "flags", "status")
+
+
+class CheckError(Exception):
+    pass
+
+
+# DUMP READERS
+
+def read_symbol_dump(path, shapes):
+    """Monitor dump, one line per RE: 'job subcarrier symbol layer I Q' in decimal.
+
+    I and Q are the 16-bit equalized symbol at unit constellation energy 2^12.
+    Returns one complex array (W, S, U) per job with NaN where no line arrived.
+    A malformed, out-of-range or repeated line raises CheckError.
+    """
+    values = [np.full(shape, np.nan + 1j * np.nan) for shape in shapes]
+    with open(path) as handle:
+        for number, text in enumerate(handle, 1):
+            fields = text.split()
+            if not fields or fields[0].startswith("#"):
+                continue
+            try:
+                job, subcarrier, symbol, layer, real, imag = (int(field) for field in fields)
+            except ValueError:
+                raise CheckError(f"{path}:{number}: cannot parse '{text.strip()}'") from None
+            if not 0 <= job < len(shapes):
+                raise CheckError(f"{path}:{number}: job {job} is not in the case")
+            width, symbols, layers = shapes[job]
+            if not (0 <= subcarrier < width and 0 <= symbol < symbols and 0 <= layer < layers):
+                raise CheckError(f"{path}:{number}: RE ({subcarrier}, {symbol}, {layer}) outside job {job}")
+            if not (-32768 <= real <= 32767 and -32768 <= imag <= 32767):
+                raise CheckError(f"{path}:{number}: value outside 16 bits")
+            if not np.isnan(values[job][subcarrier, symbol, layer]):
+                raise CheckError(f"{path}:{number}: RE ({subcarrier}, {symbol}, {layer}) of job {job} repeated")
+            values[job][subcarrier, symbol, layer] = (real + 1j * imag) / kt_layout.SYMBOL_SCALE
+    return values
+
+
+def regions_of(reference):
+    regions = {}
+    for entry in reference["regions"]:
+        address, length, name = str(entry).split()
+        regions[name] = (int(address, 16), int(length, 16))
+    return regions
+
+
+# CHECKS
+
+def check_symbols(job_index, measured, reference, target_db):
+    expected = reference[f"job{job_index}_equalized"]
+    excluded = reference[f"job{job_index}_excluded"]
+    missing = np.isnan(measured.real)
+    if missing.any():
+        raise CheckError(f"job {job_index}: {int(missing.sum())} of {missing.size} REs missing from the symbol dump")
+    mask = ~excluded
+    error_db = kt_float.mean_error_db(measured, expected, mask)
+    per_layer = []
+    for u in range(expected.shape[2]):
+        if mask[:, :, u].any():
+            per_layer.append(f"{kt_float.mean_error_db(measured[:, :, u], expected[:, :, u], mask[:, :, u]):.1f}")
+        else:
+            per_layer.append("-")
+    ok = error_db <= target_db
+    print(f"  job {job_index}: mean error {error_db:.2f} dB, target {target_db:.1f} dB, "
+          f"{int(excluded.sum())} flagged layer-REs left out, per layer [{' '.join(per_layer)}] dB "
+          f"{'PASS' if ok else 'FAIL'}")
+    return ok
+
+
+def check_llr_signs(job_index, memory, reference, regions, layers):
+    ok = True
+    for u in range(layers):
+        bits = reference[f"job{job_index}_bits{u}"]
+        address, length = regions[f"job{job_index}_llr{u}"]
+        if length != bits.size:
+            raise CheckError(f"job {job_index} layer {u}: LLR region holds {length} bytes for {bits.size} bits")
+        llr = np.frombuffer(memory.read(address, length), dtype=np.int8)
+        wrong = np.sign(llr) != np.where(bits == 0, 1, -1)
+        zero = int(np.sum(llr == 0))
+        print(f"  job {job_index} layer {u}: {int(wrong.sum())} of {bits.size} LLR signs wrong "
+              f"({zero} zero) {'PASS' if not wrong.any() else 'FAIL'}")
+        if wrong.any():
+            first = np.nonzero(wrong)[0][:8]
+            print(f"    first wrong bits at {first.tolist()}: LLR {llr[first].tolist()}, bit {bits[first].tolist()}")
+            ok = False
+    return ok
+
+
+def check_faults(job_index, memory, reference, regions, layers, adaptive):
+    prefix = f"job{job_index}_"
+    address, length = regions[f"job{job_index}_fault"]
+    width = length // kt_layout.FAULT_ENTRY_BYTES
+    entries = kt_layout.unpack_fault_map(memory.read(address, length), width)
+    bit = {name: 1 << position for name, position in kt_layout.FAULT_REASONS.items()}
+    every = (1 << layers) - 1
+    allowed = sum(bit.values()) | kt_layout.FAULT_LAYER_MASK
+    problems = []
+
+    for w in range(width):
+        entry = int(entries[w])
+        mask = entry & kt_layout.FAULT_LAYER_MASK
+        clip_sample = reference[prefix + "clip_sample"][w]
+        clip_channel = bool(reference[prefix + "clip_channel"][w])
+        dead = reference[prefix + "zero_column"][w]
+        loaded = bool(entry & (bit["loaded"] | bit["failed"]))
+        need = {
+            "clip_sample": bool(clip_sample.any()),
+            "clip_channel": clip_channel,
+            "zero_column": bool(dead.any()),
+        }
+        if entry & ~allowed:
+            problems.append(f"subcarrier {w}: reserved bits set in {entry:#010x}")
+            continue
+        for name, wanted in need.items():
+            if bool(entry & bit[name]) != wanted:
+                problems.append(f"subcarrier {w}: {name} {'missing' if wanted else 'unexpected'} in {entry:#010x}")
+        if reference[prefix + "must_load"][w] and not loaded:
+            problems.append(f"subcarrier {w}: loaded or failed missing in {entry:#010x}")
+        if loaded and not reference[prefix + "may_load"][w]:
+            problems.append(f"subcarrier {w}: unexpected loaded or failed in {entry:#010x}, "
+                            f"pivot {reference[prefix + 'pivot'][w]:.3g}")
+        if entry & bit["promoted"] and not adaptive:
+            problems.append(f"subcarrier {w}: promoted outside adaptive mode")
+        if clip_channel or loaded or clip_sample.all():
+            expected_mask = every
+        else:
+            expected_mask = int(sum(1 << int(u) for u in np.nonzero(dead)[0]))
+        if mask != expected_mask:
+            problems.append(f"subcarrier {w}: LAYERS {mask:#06x}, expected {expected_mask:#06x}")
+
+    print(f"  job {job_index}: {len(problems)} fault-map mismatches {'PASS' if not problems else 'FAIL'}")
+    for line in problems[:16]:
+        print(f"    {line}")
+    return not problems
+
+
+def check_status(job_index, memory, reference, regions):
+    prefix = f"job{job_index}_"
+    address, length = regions[f"job{job_index}_status"]
+    record = memory.read(address, length)
+    word = [int.from_bytes(record[4 * i:4 * i + 4], "little") for i in range(length // 4)]
+    code, detail, ring_index = kt_layout.status_code(record)
+    clip_sample = reference[prefix + "clip_sample"]
+    flagged_low = (reference[prefix + "clip_channel"] | reference[prefix + "zero_column"].any(axis=1)
+                   | reference[prefix + "must_load"] | clip_sample.all(axis=1))
+    flagged_high = flagged_low | reference[prefix + "may_load"]
+    problems = []
+    if word[0] != job_index:
+        problems.append(f"JOB_ID {word[0]}, expected {job_index}")
+    if (code, detail, ring_index) != (kt_layout.STATUS_OK, 0, job_index):
+        problems.append(f"code {code} detail {detail} ring index {ring_index}, expected OK at {job_index}")
+    if word[4] >> 16 != int(clip_sample.sum()):
+        problems.append(f"clipped-sample REs {word[4] >> 16}, expected {int(clip_sample.sum())}")
+    if not int(flagged_low.sum()) <= word[4] & 0xFFFF <= int(flagged_high.sum()):
+        problems.append(f"flagged subcarriers {word[4] & 0xFFFF}, expected {int(flagged_low.sum())} "
+                        f"to {int(flagged_high.sum())}")
+    loaded = (word[5] & 0xFFFF) + (word[5] >> 16)
+    low, high = int(reference[prefix + "must_load"].sum()), int(reference[prefix + "may_load"].sum())
+    if not low <= loaded <= high:
+        problems.append(f"loaded and failed subcarriers {loaded}, expected {low} to {high}")
+    print(f"  job {job_index}: status {len(problems)} mismatches {'PASS' if not problems else 'FAIL'}")
+    for line in problems:
+        print(f"    {line}")
+    return not problems
+
+
+# MAIN
+
+def run(case_dir, symbol_dump=None, memory_dump=None):
+    case_dir = pathlib.Path(case_dir)
+    with np.load(case_dir / "reference.npz") as stored:
+        reference = {key: stored[key] for key in stored.files}
+    spec = json.loads(str(reference["spec"]))
+    jobs = spec["jobs"]
+    print(f"case {spec['name']} seed {spec['seed']}")
+
+    checks = [job.get("check", DEFAULT_CHECKS) for job in jobs]
+    measured = memory = None
+    if any("symbols" in names for names in checks):
+        if symbol_dump is None:
+            raise CheckError("the case checks equalized symbols but no symbol dump was given")
+        shapes = [reference[f"job{j}_equalized"].shape for j in range(len(jobs))]
+        measured = read_symbol_dump(symbol_dump, shapes)
+    if any(name in names for names in checks for name in MEMORY_CHECKS):
+        if memory_dump is None:
+            raise CheckError("the case checks memory but no memory dump was given")
+        memory = kt_layout.MemoryImage.load(memory_dump)
+    regions = regions_of(reference)
+
+    ok = True
+    for index, job in enumerate(jobs):
+        for name in checks[index]:
+            if name == "symbols":
+                target = job.get("target_db", spec.get("target_db", DEFAULT_TARGET_DB))
+                ok &= check_symbols(index, measured[index], reference, target)
+            elif name == "llr_sign":
+                ok &= check_llr_signs(index, memory, reference, regions, job["layers"])
+            elif name == "flags":
+                ok &= check_faults(index, memory, reference, regions, job["layers"], job["mode"] == "adaptive")
+            elif name == "status":
+                ok &= check_status(index, memory, reference, regions)
+            else:
+                raise CheckError(f"job {index}: unknown check {name}")
+    return ok
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Check the design's dumps of one case against its float reference")
+    parser.add_argument("case", help="folder written by kt_case.py")
+    parser.add_argument("--symbols", help="equalized-symbol dump of the monitor")
+    parser.add_argument("--memory", help="memory dump of the regions in control.txt")
+    args = parser.parse_args()
+    try:
+        ok = run(args.case, args.symbols, args.memory)
+    except (CheckError, KeyError, OSError, ValueError) as error:
+        print(f"ERROR {error}")
+        return 2
+    print("PASS" if ok else "FAIL")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
