@@ -1,0 +1,49 @@
+BUILD_DIR ?= build
+JOBS      ?= 2
+SEED      ?= 1
+
+RTL_F     := rtl/kt_mud.f
+RTL_MIN_F := rtl/kt_mud_min.f
+CHK_F     := rtl/kt_mud_chk.f
+TB_F      := dv/tb/kt_tb.f
+
+VERILATOR       ?= verilator
+VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
+                   -Wno-fatal -Wno-lint -Wno-style
+VERILATOR_RUN   := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+UNIT_TESTS :=
+TOP_TESTS  :=
+
+.PHONY: all test lint lint-default lint-min check-tools clean
+all: lint test
+
+include $(wildcard dv/unit/*/tests.mk)
+include $(wildcard dv/model/tests.mk)
+include $(wildcard dv/tb/tests.mk)
+include $(wildcard dv/tests/tests.mk)
+
+test:
+	python3 dv/run_tests.py --build $(BUILD_DIR) $(UNIT_TESTS) $(TOP_TESTS)
+
+# LINT
+# Waivers are in rtl/lint.vlt, each with its reason.
+lint: lint-default lint-min
+
+lint-default:
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module kt_mud
+	slang --top kt_mud -f $(RTL_F) -Weverything -Wno-unused-but-set-variable --quiet
+
+lint-min:
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_MIN_F) --top-module kt_mud
+	slang --top kt_mud -f $(RTL_MIN_F) -Weverything --quiet
+
+check-tools: tools-check
+	@for tool in $(VERILATOR) slang python3 g++; do command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+TOP    := kt_mud
+PARAMS :=
+include tools/tools.mk
