@@ -44,9 +44,15 @@ Layer scaling
 
 Each layer i that is not a zero column gets ``p_i = nbits(A_ii) - 1`` and ``e_i = floor(p_i / 2) + 1``, so that ``A_ii 2^(-2 e_i)`` lies in [1/4, 1). A'_ij is an 18-bit complex value in Q1.17:
 
-``A'_ij = sat(rnd(A_ij, e_i + e_j - 17), 18)`` for i <= j, and ``n'_i = usat(rnd(nq, 2 e_i - 17), 17)``
+``A'_ij = sat(rnd(A_ij, e_i + e_j - 17), 18)`` for i <= j
 
-A zero-column layer l gets ``e_l = 0``, ``A'_ll = 2^16``, ``A'_lj = A'_jl = 0`` for every j other than l, ``n'_l = 2^16`` and ``M_lt = 0``. The value of A' is E A E with ``E = diag(2^(-e_i))``.
+The noise term of each layer in A' units keeps its own exponent, because at high SNR it is far below the LSB of A'. With ``s = nbits(nq) - 17``:
+
+``n'_i = min(rnd(nq, s), 2^17 - 1)`` and ``ne_i = s - 2 e_i``, so that its value is ``n'_i 2^(ne_i)``
+
+When nq = 0, ``n'_i = 0`` and ``ne_i = 0``.
+
+A zero-column layer l gets ``e_l = 0``, ``A'_ll = 2^16``, ``A'_lj = A'_jl = 0`` for every j other than l, ``n'_l = 2^16``, ``ne_l = -17`` and ``M_lt = 0``. The value of A' is E A E with ``E = diag(2^(-e_i))``.
 
 Matched filter scaling
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -104,14 +110,14 @@ Gain and SINR
 
 The noise fraction of layer i is ``nu_i = 1 - mu_i = (N0/Es + loading) (A^-1)_ii``, which is formed directly:
 
-``p_i = (n'_i + D) X_ii`` (unsigned, X_ii is real and positive)
+``p_i = t_i X_ii`` (unsigned, X_ii is real and positive)
 
-with value ``nu_i = p_i 2^(xe - 17)``.
+with ``t_i = n'_i`` and ``te_i = ne_i`` on the first attempt, and for a ``LOADED`` subcarrier ``t_i = rnd(n'_i, -(ne_i + 17)) + D`` and ``te_i = -17`` (the noise in Q.17 plus the loading). The value of nu_i is ``p_i 2^(te_i + xe)``.
 
-- ``nu16_i = min(rnd(p_i, 1 - xe), 2^16)`` and ``mu16_i = 2^16 - nu16_i``, the gain in Q0.16.
-- For the reciprocal, ``q = nbits(p_i)``, ``pn = floor(p_i 2^(18 - q))`` for q >= 18 read as ``floor(p_i / 2^(q - 18))``, so pn has its top bit at position 17, and ``g = recip(pn)``. The value of ``1/nu_i`` is ``g 2^(-q - xe)``. Write ``ge = -q - xe``.
-- When p_i = 0 (a failed subcarrier), g = 0, ge = 0 and mu16 = 0.
-- The SINR in Q8.8 is ``rho_i = usat(rnd(g, -ge - 8) - 256, 16)``, which is ``256 (1/nu - 1)``, the value mu/(1 - mu) of the FADE paper's sec. 2.3 for unit Es.
+- ``nu16_i = min(rnd(p_i, -(te_i + xe + 16)), 2^16)`` and ``mu16_i = 2^16 - nu16_i``, the gain in Q0.16.
+- For the reciprocal, ``q = nbits(p_i)`` and ``pn = floor(p_i / 2^(q - 18))`` for q >= 18 or ``p_i 2^(18 - q)`` for q < 18, so pn has its top bit at position 17, and ``g = recip(pn)``. The value of ``1/nu_i`` is ``g 2^ge`` with ``ge = -17 - q - te_i - xe``.
+- When p_i = 0 on a ``FAILED`` subcarrier, g = 0, ge = 0 and mu16 = 0. When p_i = 0 otherwise (no noise left after alignment), g = 2^17, ge = 32 and mu16 = 2^16, which saturates every LLR that is not on a decision boundary.
+- The SINR in unsigned Q16.4 is ``rho_i = usat(rnd(g, -ge - 4) - 16, 20)``, which is ``16 (1/nu - 1)``, the value mu/(1 - mu) of the FADE paper's sec. 2.3 for unit Es.
 
 LLR demapper
 ------------

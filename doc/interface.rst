@@ -396,7 +396,7 @@ Status record
    * - 0x40 + 4 l
      - SINR sum of layer l, 0 for layers at or above U
 
-The SINR sum of a layer adds the layer's post-equalization SINR in unsigned Q8.8 over every subcarrier of the allocation where that layer is not erased (``doc/arithmetic.rst`` defines each term). It saturates at 2^32 - 1. The mean SINR of the layer is the sum divided by 256 K. Counts and sums are zero in a record whose code is not ``OK`` or ``WRITE_ERROR``.
+The SINR sum of a layer adds the layer's post-equalization SINR in unsigned Q16.4 over every subcarrier of the allocation where that layer is not erased (``doc/arithmetic.rst`` defines each term). The mean SINR of the layer is the sum divided by 16 K. The sum cannot saturate, because 3,276 terms of 20 bits fit in 32 bits. Counts and sums are zero in a record whose code is not ``OK`` or ``WRITE_ERROR``.
 
 .. list-table::
    :header-rows: 1

@@ -37,7 +37,7 @@ package kt_pkg;
   localparam int KtShiftW = 8;  // signed shared exponents and shifts
   localparam int KtScaleW = 16;  // LLR scale mantissa cm
   localparam int KtLlrW = 8;
-  localparam int KtRhoW = 16;  // SINR in Q8.8
+  localparam int KtRhoW = 20;  // SINR in Q16.4
   localparam int KtFaultW = 32;
   localparam int KtDescBytes = 256;
   localparam int KtStatusBytes = 128;
@@ -125,36 +125,36 @@ package kt_pkg;
 
   // JOB CONTEXT
   typedef struct packed {
-    logic [31:0]               job_id;
-    logic [KtRingIdxW-1:0]     ring_index;
-    kt_code_e                  early_code;  // OK, BAD_DESCRIPTOR or UNSUPPORTED
-    logic [7:0]                early_detail;
-    logic [4:0]                layers;  // U, 1 to 16
-    logic [6:0]                antennas;  // B, 16, 32 or 64
-    kt_mode_e                  mode;
-    logic [3:0]                spacing;
-    logic [1:0]                neumann_terms;
-    logic                      init_per_layer;
-    logic                      precoder_en;
-    logic [KtRbW-1:0]          rb_first;
-    logic [KtRbW-1:0]          rb_count;  // N
-    logic [15:0]               n0_mant;
-    logic signed [7:0]         n0_exp;
-    logic [15:0]               tau;
-    logic [15:0]               llr_scale;
+    logic [31:0]                 job_id;
+    logic [KtRingIdxW-1:0]       ring_index;
+    kt_code_e                    early_code;      // OK, BAD_DESCRIPTOR or UNSUPPORTED
+    logic [7:0]                  early_detail;
+    logic [4:0]                  layers;          // U, 1 to 16
+    logic [6:0]                  antennas;        // B, 16, 32 or 64
+    kt_mode_e                    mode;
+    logic [3:0]                  spacing;
+    logic [1:0]                  neumann_terms;
+    logic                        init_per_layer;
+    logic                        precoder_en;
+    logic [KtRbW-1:0]            rb_first;
+    logic [KtRbW-1:0]            rb_count;        // N
+    logic [15:0]                 n0_mant;
+    logic signed [7:0]           n0_exp;
+    logic [15:0]                 tau;
+    logic [15:0]                 llr_scale;
     logic [KtMaxLayers-1:0][1:0] modulation;
-    logic [KtMaxLayers-1:0]    dfts;
-    logic [15:0]               alpha;
-    logic [KtAddrW-1:0]        smp_addr;
-    logic [31:0]               smp_stride;
-    logic [KtAddrW-1:0]        chn_addr;
-    logic [31:0]               chn_stride;
-    logic [KtAddrW-1:0]        llr_addr;
-    logic [31:0]               llr_stride;
-    logic [KtAddrW-1:0]        fault_addr;
-    logic [KtAddrW-1:0]        status_addr;
-    logic [KtAddrW-1:0]        scratch_addr;
-    logic [KtAddrW-1:0]        precoder_addr;
+    logic [KtMaxLayers-1:0]      dfts;
+    logic [15:0]                 alpha;
+    logic [KtAddrW-1:0]          smp_addr;
+    logic [31:0]                 smp_stride;
+    logic [KtAddrW-1:0]          chn_addr;
+    logic [31:0]                 chn_stride;
+    logic [KtAddrW-1:0]          llr_addr;
+    logic [31:0]                 llr_stride;
+    logic [KtAddrW-1:0]          fault_addr;
+    logic [KtAddrW-1:0]          status_addr;
+    logic [KtAddrW-1:0]          scratch_addr;
+    logic [KtAddrW-1:0]          precoder_addr;
   } kt_ctx_t;
 
   // first error of a job
@@ -178,9 +178,9 @@ package kt_pkg;
   // SUBCARRIER SIDE INFORMATION
   typedef struct packed {
     logic [KtTagW-1:0]      tag;
-    logic [KtScW-1:0]       sc;  // within the job
-    logic                   job_last;  // last subcarrier of the job
-    logic [4:0]             layers;  // U
+    logic [KtScW-1:0]       sc;            // within the job
+    logic                   job_last;      // last subcarrier of the job
+    logic [4:0]             layers;        // U
     logic [KtBfpExpW-1:0]   exp_h;
     logic [KtBfpExpW-1:0]   exp_y;
     logic [KtMaxLayers-1:0] zero_column;
@@ -189,15 +189,16 @@ package kt_pkg;
   } kt_sc_flags_t;
 
   typedef struct packed {
-    kt_sc_flags_t                          flags;
+    kt_sc_flags_t                            flags;
     logic [KtMaxLayers-1:0][KtLayerExpW-1:0] layer_exp;  // e_i
-    logic [KtMaxLayers-1:0][KtNoiseW-1:0]  noise;  // n'_i
-    logic signed [KtShiftW-1:0]            mf_exp;  // F
+    logic [KtMaxLayers-1:0][KtNoiseW-1:0]    noise;      // n'_i
+    logic [KtMaxLayers-1:0][KtShiftW-1:0]    noise_exp;  // ne_i, signed
+    logic signed [KtShiftW-1:0]              mf_exp;     // F
   } kt_gram_info_t;
 
   typedef struct packed {
     kt_gram_info_t              gram;
-    logic signed [KtShiftW-1:0] inv_exp;  // xe
+    logic signed [KtShiftW-1:0] inv_exp;   // xe
     logic                       loaded;
     logic                       failed;
     logic                       promoted;
@@ -210,28 +211,28 @@ package kt_pkg;
     kt_mod_e                    modulation;
     logic                       erase;
     kt_iq16_t                   x;
-    logic [KtMuW-1:0]           mu;  // mu16
-    logic [KtScaleW-1:0]        scale;  // cm
-    logic signed [KtShiftW-1:0] shift;  // csh
+    logic [KtMuW-1:0]           mu;          // mu16
+    logic [KtScaleW-1:0]        scale;       // cm
+    logic signed [KtShiftW-1:0] shift;       // csh
   } kt_re_lane_t;
 
   // one layer-RE of LLRs towards the packer, bit j in llr[j]
   typedef struct packed {
-    logic                             valid;
-    logic [KtLayerW-1:0]              layer;
-    kt_mod_e                          modulation;
-    logic [KtMaxQm-1:0][KtLlrW-1:0]   llr;
+    logic                           valid;
+    logic [KtLayerW-1:0]            layer;
+    kt_mod_e                        modulation;
+    logic [KtMaxQm-1:0][KtLlrW-1:0] llr;
   } kt_llr_lane_t;
 
   // per-subcarrier record towards the packer
   typedef struct packed {
-    logic [KtTagW-1:0]                 tag;
-    logic [KtScW-1:0]                  sc;
-    logic                              job_last;
-    logic [KtFaultW-1:0]               fault;
-    logic [KtMaxLayers-1:0]            sinr_valid;  // layer not erased for the whole subcarrier
+    logic [KtTagW-1:0]                  tag;
+    logic [KtScW-1:0]                   sc;
+    logic                               job_last;
+    logic [KtFaultW-1:0]                fault;
+    logic [KtMaxLayers-1:0]             sinr_valid;   // layer not erased for the whole subcarrier
     logic [KtMaxLayers-1:0][KtRhoW-1:0] rho;
-    logic [3:0]                        clipped_res;  // data symbols with a clipped sample
+    logic [3:0]                         clipped_res;  // data symbols with a clipped sample
   } kt_sc_stat_t;
 
   // HELPERS

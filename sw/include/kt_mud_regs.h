@@ -124,7 +124,7 @@ typedef struct {
   uint32_t promoted;         /* [15:0] */
   uint32_t cycles;
   uint32_t reserved[8];
-  uint32_t sinr_sum[16];     /* per layer, Q8.8 summed over the allocation */
+  uint32_t sinr_sum[16];     /* per layer, Q16.4 summed over the allocation */
 } kt_status_t;
 
 /* Fault map entry, one per subcarrier */

@@ -1,0 +1,456 @@
+#include "kt_model.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstring>
+
+namespace {
+
+typedef __int128 wide_t;
+
+// ROUNDING AND SATURATION
+// Shifts beyond these limits give the same result for every operand the datapath can hold.
+wide_t rnd(wide_t x, int s) {
+  if (s > 100) return 0;
+  if (s > 0) {
+    wide_t sum = x + (wide_t(1) << (s - 1));
+    return sum >= 0 ? sum >> s : -((-sum + (wide_t(1) << s) - 1) >> s);
+  }
+  if (x == 0) return 0;
+  if (-s > 60) return x > 0 ? (wide_t(1) << 100) : -(wide_t(1) << 100);
+  return x * (wide_t(1) << -s);
+}
+
+int64_t sat(wide_t x, int n) {
+  wide_t limit = (wide_t(1) << (n - 1)) - 1;
+  return int64_t(std::min(std::max(x, -limit), limit));
+}
+
+int64_t usat(wide_t x, int n) {
+  wide_t limit = (wide_t(1) << n) - 1;
+  return int64_t(std::min(std::max(x, wide_t(0)), limit));
+}
+
+uint64_t fold(int64_t x) { return x >= 0 ? uint64_t(x) : uint64_t(-x - 1); }
+
+int nbits(uint64_t x) {
+  int n = 0;
+  while (x) {
+    n++;
+    x >>= 1;
+  }
+  return n;
+}
+
+bool clipped(int32_t v) { return v == -32768 || v == 32767; }
+
+// COMPLEX HELPERS
+struct cplx {
+  int64_t re, im;
+};
+
+cplx cmul(cplx a, cplx b) { return {a.re * b.re - a.im * b.im, a.re * b.im + a.im * b.re}; }
+
+cplx cmul_conj(cplx a, cplx b) { return {a.re * b.re + a.im * b.im, a.re * b.im - a.im * b.re}; }  // conj(a) b
+
+cplx at(const int32_t *array, int index) { return {array[index], array[index + 1]}; }
+
+void put(int32_t *array, int index, int64_t re, int64_t im) {
+  array[index] = int32_t(re);
+  array[index + 1] = int32_t(im);
+}
+
+// TABLES
+struct tables_t {
+  uint32_t trs[128];
+  uint32_t trc[128];
+  tables_t() {
+    for (int i = 0; i < 128; i++) {
+      double value = std::floor(131072.0 / std::sqrt((i + 0.5) / 128.0) + 0.5);
+      trs[i] = uint32_t(std::min(value, 262143.0));
+      uint64_t den = 257 + 2 * i;  // 2^18 / (1 + (i + 0.5) / 128) = 2^26 / (257 + 2i)
+      uint64_t rounded = ((uint64_t(1) << 27) + den) / (2 * den);
+      trc[i] = uint32_t(std::min<uint64_t>(rounded, 262143));
+    }
+  }
+};
+
+const tables_t &tables() {
+  static const tables_t t;
+  return t;
+}
+
+const int kLevelBits[4] = {1, 2, 3, 4};
+const int64_t kWeight[4] = {131072, 26214, 6242, 1542};  // round(2^18 / K^2)
+const int64_t kKq[4] = {5793, 12953, 26545, 53405};       // round(2^12 K)
+
+// PAM level of one dimension from its bits c0 (first) to c(m-1)
+int64_t level(int m, int bits) {
+  int64_t a = 1 - 2 * ((bits >> (m - 1)) & 1);
+  for (int c = m - 2; c >= 0; c--) a = (1 - 2 * ((bits >> c) & 1)) * ((int64_t(2) << (m - 2 - c)) - a);
+  return a;
+}
+
+}  // namespace
+
+extern "C" {
+
+// PRIMITIVES
+uint32_t kt_model_rsqrt(uint32_t x) {
+  uint64_t y0 = tables().trs[(x >> 11) & 127];
+  uint64_t s = (y0 * y0) >> 17;
+  uint64_t w = (uint64_t(x) * s) >> 18;
+  uint64_t u = w < 3 * (uint64_t(1) << 17) ? 3 * (uint64_t(1) << 17) - w : 0;
+  return uint32_t(std::min<uint64_t>((y0 * u) >> 18, 262143));
+}
+
+uint32_t kt_model_recip(uint32_t x) {
+  uint64_t y0 = tables().trc[((x & 0x1FFFF) >> 10) & 127];
+  uint64_t w = (uint64_t(x) * y0) >> 17;
+  uint64_t u = w < (uint64_t(1) << 19) ? (uint64_t(1) << 19) - w : 0;
+  return uint32_t(std::min<uint64_t>((y0 * u) >> 18, 262143));
+}
+
+// INGRESS
+void kt_model_ingress(int32_t antennas, int32_t layers, const int32_t *h, const int32_t *y,
+                      int32_t *exp_h, int32_t *exp_y, int32_t *clip_channel, int32_t *clip_sample,
+                      int32_t *zero_column, int32_t *h_shifted, int32_t *y_shifted) {
+  uint64_t m_h = 0, m_y = 0;
+  int32_t clip_h = 0, clip_y = 0, zero = 0;
+
+  for (int l = 0; l < layers; l++) {
+    bool all_zero = true;
+    for (int b = 0; b < antennas; b++)
+      for (int c = 0; c < 2; c++) {
+        int32_t v = h[KT_MODEL_H_INDEX(l, b) + c];
+        m_h |= fold(v);
+        clip_h |= clipped(v);
+        all_zero &= v == 0;
+      }
+    if (all_zero) zero |= 1 << l;
+  }
+
+  for (int t = 0; t < KT_MODEL_SYMBOLS; t++)
+    for (int b = 0; b < antennas; b++)
+      for (int c = 0; c < 2; c++) {
+        int32_t v = y[KT_MODEL_Y_INDEX(t, b) + c];
+        m_y |= fold(v);
+        if (clipped(v)) clip_y |= 1 << t;
+      }
+
+  int e_h = m_h ? 15 - nbits(m_h) : 0;
+  int e_y = m_y ? 15 - nbits(m_y) : 0;
+  *exp_h = e_h;
+  *exp_y = e_y;
+  *clip_channel = clip_h;
+  *clip_sample = clip_y;
+  *zero_column = zero;
+
+  if (h_shifted) {
+    std::memset(h_shifted, 0, sizeof(int32_t) * KT_MODEL_H_WORDS);
+    for (int l = 0; l < layers; l++)
+      for (int b = 0; b < antennas; b++)
+        for (int c = 0; c < 2; c++) h_shifted[KT_MODEL_H_INDEX(l, b) + c] = h[KT_MODEL_H_INDEX(l, b) + c] * (1 << e_h);
+  }
+  if (y_shifted) {
+    std::memset(y_shifted, 0, sizeof(int32_t) * KT_MODEL_Y_WORDS);
+    for (int t = 0; t < KT_MODEL_SYMBOLS; t++)
+      for (int b = 0; b < antennas; b++)
+        for (int c = 0; c < 2; c++) y_shifted[KT_MODEL_Y_INDEX(t, b) + c] = y[KT_MODEL_Y_INDEX(t, b) + c] * (1 << e_y);
+  }
+}
+
+// GRAM ARRAY
+void kt_model_gram(int32_t antennas, int32_t layers, const int32_t *h_shifted, const int32_t *y_shifted,
+                   int32_t exp_h, int32_t zero_column, int32_t noise_mant, int32_t noise_exp, int32_t *a,
+                   int32_t *mf, int32_t *layer_exp, int32_t *noise, int32_t *noise_shift, int32_t *mf_exp) {
+  cplx g[16][16] = {};
+  cplx m[16][12] = {};
+  int e[16] = {};
+
+  // exact sums
+  for (int i = 0; i < layers; i++) {
+    for (int j = i; j < layers; j++)
+      for (int b = 0; b < antennas; b++) {
+        cplx p = cmul_conj(at(h_shifted, KT_MODEL_H_INDEX(i, b)), at(h_shifted, KT_MODEL_H_INDEX(j, b)));
+        g[i][j].re += p.re;
+        g[i][j].im += p.im;
+      }
+    for (int t = 0; t < KT_MODEL_SYMBOLS; t++)
+      for (int b = 0; b < antennas; b++) {
+        cplx p = cmul_conj(at(h_shifted, KT_MODEL_H_INDEX(i, b)), at(y_shifted, KT_MODEL_Y_INDEX(t, b)));
+        m[i][t].re += p.re;
+        m[i][t].im += p.im;
+      }
+  }
+
+  // regularization
+  int64_t nq = usat(rnd(noise_mant & 0xFFFF, -(noise_exp + 2 * exp_h)), 38);
+  for (int i = 0; i < layers; i++) g[i][i].re += nq;
+
+  // layer scaling
+  std::memset(a, 0, sizeof(int32_t) * KT_MODEL_A_WORDS);
+  std::memset(layer_exp, 0, sizeof(int32_t) * KT_MODEL_MAX_LAYERS);
+  std::memset(noise, 0, sizeof(int32_t) * KT_MODEL_MAX_LAYERS);
+  std::memset(noise_shift, 0, sizeof(int32_t) * KT_MODEL_MAX_LAYERS);
+  for (int i = 0; i < layers; i++) {
+    if (zero_column >> i & 1) continue;
+    int p = nbits(uint64_t(g[i][i].re)) - 1;
+    e[i] = p / 2 + 1;
+  }
+  for (int i = 0; i < layers; i++) {
+    bool zero_i = zero_column >> i & 1;
+    layer_exp[i] = e[i];
+    if (zero_i) {
+      put(a, KT_MODEL_A_INDEX(i, i), 1 << 16, 0);
+      noise[i] = 1 << 16;
+      noise_shift[i] = -17;
+      continue;
+    }
+    if (nq > 0) {
+      int s = nbits(uint64_t(nq)) - 17;
+      noise[i] = int32_t(std::min(rnd(nq, s), wide_t(131071)));
+      noise_shift[i] = s - 2 * e[i];
+    }
+    for (int j = i; j < layers; j++) {
+      if (zero_column >> j & 1) continue;
+      int s = e[i] + e[j] - 17;
+      put(a, KT_MODEL_A_INDEX(i, j), sat(rnd(g[i][j].re, s), 18), sat(rnd(g[i][j].im, s), 18));
+    }
+  }
+
+  // matched filter scaling
+  bool any = false;
+  int top = 0;
+  for (int i = 0; i < layers; i++) {
+    if (zero_column >> i & 1) continue;
+    for (int t = 0; t < KT_MODEL_SYMBOLS; t++)
+      for (int64_t v : {m[i][t].re, m[i][t].im}) {
+        if (v == 0) continue;
+        int l = nbits(fold(v)) - e[i];
+        if (!any || l > top) top = l;
+        any = true;
+      }
+  }
+  int f = any ? top - 16 : 0;
+  *mf_exp = f;
+
+  std::memset(mf, 0, sizeof(int32_t) * KT_MODEL_MF_WORDS);
+  for (int i = 0; i < layers; i++) {
+    if (zero_column >> i & 1) continue;
+    for (int t = 0; t < KT_MODEL_SYMBOLS; t++)
+      put(mf, KT_MODEL_MF_INDEX(t, i), sat(rnd(m[i][t].re, e[i] + f), 18), sat(rnd(m[i][t].im, e[i] + f), 18));
+  }
+}
+
+}  // extern "C"
+
+// CHOLESKY INVERSION
+namespace {
+
+// One attempt with loading d_load in Q.17. Returns false when the attempt fails.
+bool chol_attempt(int u, const int32_t *a, int64_t d_load, int32_t *x, int32_t *inv_exp) {
+  cplx l[16][16] = {};
+  cplx minv[16][16] = {};
+  int64_t r[16];
+  int k[16];
+
+  // factorization
+  for (int j = 0; j < u; j++) {
+    wide_t sum = wide_t(a[KT_MODEL_A_INDEX(j, j)]) * 131072 + wide_t(d_load) * 131072;
+    for (int c = 0; c < j; c++) sum -= wide_t(l[j][c].re) * l[j][c].re + wide_t(l[j][c].im) * l[j][c].im;
+    wide_t d = rnd(sum, 17);
+    if (d < 32) return false;
+    if (d > 131071) d = 131071;
+
+    int shift = 0;
+    while ((d << (1 + 2 * shift)) < 65536) shift++;
+    r[j] = kt_model_rsqrt(uint32_t(d << (1 + 2 * shift)));
+    k[j] = shift;
+
+    for (int i = j + 1; i < u; i++) {
+      cplx upper = at(a, KT_MODEL_A_INDEX(j, i));
+      wide_t c_re = wide_t(upper.re) * 131072, c_im = -wide_t(upper.im) * 131072;
+      for (int c = 0; c < j; c++) {
+        cplx p = cmul_conj(l[j][c], l[i][c]);  // L_ic conj(L_jc)
+        c_re -= p.re;
+        c_im -= p.im;
+      }
+      c_re = rnd(c_re, 17);
+      c_im = rnd(c_im, 17);
+      l[i][j] = {sat(rnd(c_re * r[j], 17 - k[j]), 18), sat(rnd(c_im * r[j], 17 - k[j]), 18)};
+    }
+  }
+
+  // inversion of L
+  const int64_t limit = (int64_t(1) << 25) - 1;
+  for (int j = 0; j < u; j++) {
+    minv[j][j] = {r[j] << k[j], 0};
+    for (int i = j + 1; i < u; i++) {
+      wide_t s_re = 0, s_im = 0;
+      for (int c = j; c < i; c++) {
+        cplx p = cmul(l[i][c], minv[c][j]);
+        s_re += p.re;
+        s_im += p.im;
+      }
+      s_re = rnd(s_re, 17);
+      s_im = rnd(s_im, 17);
+      wide_t m_re = -rnd(s_re * r[i], 17 - k[i]);
+      wide_t m_im = -rnd(s_im * r[i], 17 - k[i]);
+      if (m_re > limit || m_re < -limit || m_im > limit || m_im < -limit) return false;
+      minv[i][j] = {int64_t(m_re), int64_t(m_im)};
+    }
+  }
+
+  // explicit inverse
+  cplx p[16][16] = {};
+  int top = 0;
+  for (int i = 0; i < u; i++)
+    for (int j = i; j < u; j++) {
+      for (int c = j; c < u; c++) {
+        cplx q = cmul_conj(minv[c][i], minv[c][j]);
+        p[i][j].re += q.re;
+        p[i][j].im += q.im;
+      }
+      top = std::max({top, nbits(fold(p[i][j].re)), nbits(fold(p[i][j].im))});
+    }
+  int sx = top - 17;
+  for (int i = 0; i < u; i++)
+    for (int j = i; j < u; j++) {
+      int64_t re = sat(rnd(p[i][j].re, sx), 18), im = sat(rnd(p[i][j].im, sx), 18);
+      put(x, KT_MODEL_A_INDEX(i, j), re, im);
+      put(x, KT_MODEL_A_INDEX(j, i), re, -im);
+    }
+  *inv_exp = sx - 34;
+  return true;
+}
+
+}  // namespace
+
+extern "C" {
+
+void kt_model_chol(int32_t layers, const int32_t *a, int32_t *x, int32_t *inv_exp, int32_t *loaded,
+                   int32_t *failed) {
+  std::memset(x, 0, sizeof(int32_t) * KT_MODEL_A_WORDS);
+  *loaded = 0;
+  *failed = 0;
+  if (chol_attempt(layers, a, 0, x, inv_exp)) return;
+
+  std::memset(x, 0, sizeof(int32_t) * KT_MODEL_A_WORDS);
+  *loaded = 1;
+  if (chol_attempt(layers, a, 512, x, inv_exp)) return;
+
+  // A failed subcarrier keeps LOADED too, because loading was needed and tried.
+  std::memset(x, 0, sizeof(int32_t) * KT_MODEL_A_WORDS);
+  *inv_exp = 0;
+  *failed = 1;
+}
+
+// EQUALIZATION AND GAIN
+void kt_model_sme(int32_t layers, const int32_t *x, int32_t inv_exp, int32_t loaded, int32_t failed,
+                  const int32_t *mf, const int32_t *layer_exp, const int32_t *noise, const int32_t *noise_shift, int32_t mf_exp,
+                  int32_t exp_h, int32_t exp_y, const int32_t *modulation, int32_t llr_scale, int32_t *eq,
+                  int32_t *mu16, int32_t *gain, int32_t *gain_exp, int32_t *rho, int32_t *scale,
+                  int32_t *shift) {
+  std::memset(eq, 0, sizeof(int32_t) * KT_MODEL_MF_WORDS);
+  for (int n = 0; n < KT_MODEL_MAX_LAYERS; n++) mu16[n] = gain[n] = gain_exp[n] = rho[n] = scale[n] = shift[n] = 0;
+
+  // equalized symbols
+  for (int i = 0; i < layers; i++) {
+    int s = layer_exp[i] + exp_y - exp_h - inv_exp - mf_exp - 12;
+    for (int t = 0; t < KT_MODEL_SYMBOLS; t++) {
+      wide_t re = 0, im = 0;
+      for (int j = 0; j < layers; j++) {
+        cplx p = cmul(at(x, KT_MODEL_A_INDEX(i, j)), at(mf, KT_MODEL_MF_INDEX(t, j)));
+        re += p.re;
+        im += p.im;
+      }
+      put(eq, KT_MODEL_MF_INDEX(t, i), sat(rnd(re, s), 16), sat(rnd(im, s), 16));
+    }
+  }
+
+  // gain, SINR and LLR scale
+  int64_t d_load = (loaded && !failed) ? 512 : 0;
+  for (int i = 0; i < layers; i++) {
+    int64_t t_noise = noise[i];
+    int te = noise_shift[i];
+    if (d_load) {
+      t_noise = int64_t(rnd(int64_t(noise[i]), -(te + 17))) + d_load;
+      te = -17;
+    }
+    int64_t p = t_noise * int64_t(x[KT_MODEL_A_INDEX(i, i)]);
+    int64_t g = 0;
+    int ge = 0;
+    if (p > 0) {
+      int64_t nu16 = int64_t(std::min(rnd(p, -(te + inv_exp + 16)), wide_t(65536)));
+      mu16[i] = int32_t(65536 - nu16);
+      int q = nbits(uint64_t(p));
+      uint64_t pn = q >= 18 ? uint64_t(p) >> (q - 18) : uint64_t(p) << (18 - q);
+      g = kt_model_recip(uint32_t(pn));
+      ge = -17 - q - te - inv_exp;
+    } else if (!failed) {
+      mu16[i] = 65536;
+      g = 1 << 17;
+      ge = 32;
+    }
+    gain[i] = int32_t(g);
+    gain_exp[i] = ge;
+    rho[i] = int32_t(usat(rnd(g, -ge - 4) - 16, 20));
+
+    int m = modulation[i] & 3;
+    uint64_t c = uint64_t(g) * uint64_t(kWeight[m]) * uint64_t(llr_scale & 0xFFFF);
+    int nc = nbits(c);
+    int t = nc > 16 ? nc - 16 : 0;
+    scale[i] = int32_t(c >> t);
+    shift[i] = 54 - t - ge;
+  }
+}
+
+uint32_t kt_model_fault_entry(int32_t layers, int32_t clip_channel, int32_t clip_sample, int32_t zero_column,
+                              int32_t loaded, int32_t failed) {
+  uint32_t all = (1u << layers) - 1;
+  uint32_t flagged = uint32_t(zero_column) & all;
+  if (clip_channel || loaded || failed || (clip_sample & 0xFFF) == 0xFFF) flagged = all;
+  uint32_t entry = flagged;
+  if (clip_sample & 0xFFF) entry |= KT_MODEL_FAULT_CLIP_SAMPLE;
+  if (clip_channel) entry |= KT_MODEL_FAULT_CLIP_CHANNEL;
+  if (zero_column & all) entry |= KT_MODEL_FAULT_ZERO_COLUMN;
+  if (loaded) entry |= KT_MODEL_FAULT_LOADED;
+  if (failed) entry |= KT_MODEL_FAULT_FAILED;
+  return entry;
+}
+
+// LLR DEMAPPER
+void kt_model_llr(int32_t x_i, int32_t x_q, int32_t mu16, int32_t scale, int32_t shift, int32_t modulation,
+                  int32_t erase, int32_t *llr) {
+  int code = modulation & 3;
+  int m = kLevelBits[code];
+  for (int j = 0; j < KT_MODEL_MAX_QM; j++) llr[j] = 0;
+  if (erase) return;
+
+  int64_t u = 256 * int64_t(mu16);
+  for (int dim = 0; dim < 2; dim++) {
+    int64_t kx = kKq[code] * int64_t(dim ? x_q : x_i);
+    for (int c = 0; c < m; c++) {
+      bool found[2] = {false, false};
+      int64_t best_level[2] = {0, 0};
+      int64_t best_dist[2] = {0, 0};
+      for (int bits = 0; bits < 1 << m; bits++) {
+        int side = bits >> c & 1;
+        int64_t a = level(m, bits);
+        int64_t dist = kx - u * a;
+        if (dist < 0) dist = -dist;
+        if (!found[side] || dist < best_dist[side] || (dist == best_dist[side] && a < best_level[side])) {
+          found[side] = true;
+          best_level[side] = a;
+          best_dist[side] = dist;
+        }
+      }
+      int64_t a0 = best_level[0], a1 = best_level[1];
+      wide_t v = 2 * wide_t(kx) - wide_t(u) * (a0 + a1);
+      llr[2 * c + dim] = int32_t(sat(rnd(wide_t(a0 - a1) * v * scale, shift), 8));
+    }
+  }
+}
+
+}  // extern "C"

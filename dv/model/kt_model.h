@@ -1,0 +1,177 @@
+#ifndef KT_MODEL_H
+#define KT_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// SIZES
+enum {
+  KT_MODEL_MAX_ANTENNAS = 64,
+  KT_MODEL_MAX_LAYERS = 16,
+  KT_MODEL_SYMBOLS = 12,
+  KT_MODEL_SC_PER_RB = 12,
+  KT_MODEL_MAX_RB = 273,
+  KT_MODEL_MAX_QM = 8,
+  KT_MODEL_LINE_BYTES = 64,
+  KT_MODEL_DESC_BYTES = 256,
+  KT_MODEL_STATUS_BYTES = 128
+};
+
+// Complex arrays interleave I and Q (I at 2n, Q at 2n+1). Every array uses the
+// maximum dimensions as strides, whatever the job's B and U:
+//   h[layer][antenna]    index 2 (64 l + b)
+//   y[symbol][antenna]   index 2 (64 t + b)
+//   a[row][column]       index 2 (16 i + j), A' and X
+//   mf[symbol][layer]    index 2 (16 t + i), Y and the equalized x
+// Per-layer arrays hold 16 entries.
+#define KT_MODEL_H_INDEX(l, b) (2 * (64 * (l) + (b)))
+#define KT_MODEL_Y_INDEX(t, b) (2 * (64 * (t) + (b)))
+#define KT_MODEL_A_INDEX(i, j) (2 * (16 * (i) + (j)))
+#define KT_MODEL_MF_INDEX(t, i) (2 * (16 * (t) + (i)))
+enum {
+  KT_MODEL_H_WORDS = 2 * 16 * 64,
+  KT_MODEL_Y_WORDS = 2 * 12 * 64,
+  KT_MODEL_A_WORDS = 2 * 16 * 16,
+  KT_MODEL_MF_WORDS = 2 * 12 * 16
+};
+
+// COMPLETION CODES
+enum {
+  KT_MODEL_OK = 0,
+  KT_MODEL_BAD_DESCRIPTOR = 1,
+  KT_MODEL_UNSUPPORTED = 2,
+  KT_MODEL_ABORTED = 3,
+  KT_MODEL_SEQUENCE_ERROR = 4,
+  KT_MODEL_WRITE_ERROR = 5,
+  KT_MODEL_DESC_READ_ERROR = 6
+};
+
+// injected responses, equal to the detail byte they cause
+enum {
+  KT_MODEL_RESP_SLVERR = 1,
+  KT_MODEL_RESP_DECERR = 2,
+  KT_MODEL_RESP_WITHHELD = 3
+};
+
+// FAULT ENTRY BITS
+enum {
+  KT_MODEL_FAULT_CLIP_SAMPLE = 1 << 16,
+  KT_MODEL_FAULT_CLIP_CHANNEL = 1 << 17,
+  KT_MODEL_FAULT_ZERO_COLUMN = 1 << 18,
+  KT_MODEL_FAULT_LOADED = 1 << 19,
+  KT_MODEL_FAULT_FAILED = 1 << 20,
+  KT_MODEL_FAULT_PROMOTED = 1 << 21
+};
+
+// PRIMITIVES
+// rsqrt: 18-bit x with bits 17:16 not both zero, result Q1.17
+// recip: 18-bit x with bit 17 set, result Q0.18
+uint32_t kt_model_rsqrt(uint32_t x);
+uint32_t kt_model_recip(uint32_t x);
+
+// INGRESS OF ONE SUBCARRIER
+// h holds layers 0 to U-1 and y the 12 data symbols, as 16-bit values. The shifted
+// copies h_shifted and y_shifted may be null.
+void kt_model_ingress(int32_t antennas, int32_t layers, const int32_t *h, const int32_t *y,
+                      int32_t *exp_h, int32_t *exp_y, int32_t *clip_channel,
+                      int32_t *clip_sample,  // bit t per data symbol
+                      int32_t *zero_column,  // bit l per layer
+                      int32_t *h_shifted, int32_t *y_shifted);
+
+// GRAM ARRAY OF ONE SUBCARRIER
+// a receives the upper triangle of A' with the lower triangle zero, mf receives Y.
+void kt_model_gram(int32_t antennas, int32_t layers, const int32_t *h_shifted,
+                   const int32_t *y_shifted, int32_t exp_h, int32_t zero_column,
+                   int32_t noise_mant, int32_t noise_exp, int32_t *a, int32_t *mf,
+                   int32_t *layer_exp,  // e_i
+                   int32_t *noise,      // n'_i
+                   int32_t *noise_shift,  // ne_i
+                   int32_t *mf_exp);    // F
+
+// CHOLESKY INVERSION OF ONE A'
+// a is read in its upper triangle. x receives the full Hermitian X.
+void kt_model_chol(int32_t layers, const int32_t *a, int32_t *x, int32_t *inv_exp,
+                   int32_t *loaded, int32_t *failed);
+
+// EQUALIZATION AND GAIN OF ONE SUBCARRIER
+// modulation holds the 2-bit code per layer. eq receives x per symbol and layer.
+void kt_model_sme(int32_t layers, const int32_t *x, int32_t inv_exp, int32_t loaded,
+                  int32_t failed, const int32_t *mf, const int32_t *layer_exp,
+                  const int32_t *noise, const int32_t *noise_shift, int32_t mf_exp, int32_t exp_h,
+                  int32_t exp_y,
+                  const int32_t *modulation, int32_t llr_scale, int32_t *eq,
+                  int32_t *mu16, int32_t *gain, int32_t *gain_exp, int32_t *rho,
+                  int32_t *scale,   // cm
+                  int32_t *shift);  // csh
+
+// fault entry of one subcarrier in exact mode
+uint32_t kt_model_fault_entry(int32_t layers, int32_t clip_channel, int32_t clip_sample,
+                              int32_t zero_column, int32_t loaded, int32_t failed);
+
+// LLR OF ONE LAYER-RE
+// llr receives Qm signed bytes (bit j in llr[j]) and zero above Qm.
+void kt_model_llr(int32_t x_i, int32_t x_q, int32_t mu16, int32_t scale, int32_t shift,
+                  int32_t modulation, int32_t erase, int32_t *llr);
+
+// MEMORY
+// A sparse byte-addressed 40-bit memory holding the job inputs, kept in 64-byte
+// lines. Reads of lines never written return zero and are counted per byte.
+void kt_model_reset(void);  // memory, error ranges, expectations and job records
+void kt_model_mem_write_line(uint64_t addr, const uint8_t *data);  // 64 bytes, addr 64-aligned
+void kt_model_mem_write(uint64_t addr, const uint8_t *data, uint32_t count);
+void kt_model_mem_read_line(uint64_t addr, uint8_t *data);
+uint64_t kt_model_mem_unwritten_reads(void);
+
+// ERROR INJECTION
+// Bursts touching the bytes lo to hi (inclusive) get the response. Read ranges
+// cover both read ports and descriptor fetches. A withheld read is taken to
+// stay silent for longer than TIMEOUT.
+void kt_model_err_clear(void);
+void kt_model_err_add(uint64_t lo, uint64_t hi, int32_t is_write, int32_t resp);
+
+// JOBS
+// Runs the descriptor at ring_base + 256 ring_index against the memory and the
+// error ranges, and adds its output bytes to the expectations. Returns a job
+// handle, counting from 0 since the last reset.
+int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index);
+
+typedef struct {
+  uint32_t job_id;
+  int32_t code;
+  int32_t detail;
+  uint64_t addr;          // failing address, valid when addr_known
+  int32_t detail_known;   // one detail possible
+  int32_t addr_known;     // one address possible
+  int32_t status_written; // a status record is written
+  int32_t status_failed;  // the status write gets an error, FATAL and halt
+  int32_t halts;          // the queue halts after this job
+  int32_t error_log;      // entries this job adds to the error log
+} kt_model_result_t;
+
+// Returns 0 for an unknown handle.
+int32_t kt_model_job_result(int32_t job, kt_model_result_t *result);
+
+// 1 when the failing address and detail are among those the job allows
+int32_t kt_model_job_accepts(int32_t job, uint64_t addr, int32_t detail);
+
+// Equalized symbol of (subcarrier, symbol, layer) of an OK or WRITE_ERROR job.
+// Returns 0 when there is none. erased is 1 when the LLRs of that layer-RE are zero.
+int32_t kt_model_job_eq(int32_t job, int32_t sc, int32_t symbol, int32_t layer,
+                        int32_t *x_i, int32_t *x_q, int32_t *erased);
+
+// EXPECTED BYTES
+// Bytes that two jobs, or two buffers of one job, both claim are dropped from
+// the mask, because their final value is unspecified.
+void kt_model_expect_clear(void);
+int32_t kt_model_expect_line(uint64_t addr, uint8_t *data, uint64_t *mask);  // 1 if any byte claimed
+int32_t kt_model_expect_lines(void);
+uint64_t kt_model_expect_line_addr(int32_t n);  // in address order
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

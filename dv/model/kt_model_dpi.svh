@@ -1,0 +1,74 @@
+`ifndef KT_MODEL_DPI_SVH
+`define KT_MODEL_DPI_SVH
+
+// Array layouts and strides follow dv/model/kt_model.h: complex values interleave I and Q,
+// h is [layer][antenna], y is [symbol][antenna], a and x are [row][column], mf and eq are
+// [symbol][layer], at the maximum dimensions.
+
+// STAGES
+import "DPI-C" pure kt_dpi_rsqrt = function int kt_model_rsqrt(input int x);
+import "DPI-C" pure kt_dpi_recip = function int kt_model_recip(input int x);
+
+import "DPI-C" kt_dpi_ingress = function void kt_model_ingress(
+    input int antennas, input int layers, input int h[2048], input int y[1536],
+    output int exp_h, output int exp_y, output int clip_channel, output int clip_sample,
+    output int zero_column, output int h_shifted[2048], output int y_shifted[1536]);
+
+import "DPI-C" kt_dpi_gram = function void kt_model_gram(
+    input int antennas, input int layers, input int h_shifted[2048], input int y_shifted[1536],
+    input int exp_h, input int zero_column, input int noise_mant, input int noise_exp,
+    output int a[512], output int mf[384], output int layer_exp[16], output int noise[16],
+    output int noise_shift[16], output int mf_exp);
+
+import "DPI-C" kt_dpi_chol = function void kt_model_chol(
+    input int layers, input int a[512], output int x[512], output int inv_exp,
+    output int loaded, output int failed);
+
+import "DPI-C" kt_dpi_sme = function void kt_model_sme(
+    input int layers, input int x[512], input int inv_exp, input int loaded, input int failed,
+    input int mf[384], input int layer_exp[16], input int noise[16], input int noise_shift[16],
+    input int mf_exp,
+    input int exp_h, input int exp_y, input int modulation[16], input int llr_scale,
+    output int eq[384], output int mu16[16], output int gain[16], output int gain_exp[16],
+    output int rho[16], output int scale[16], output int shift[16]);
+
+import "DPI-C" pure kt_dpi_fault_entry = function int kt_model_fault_entry(
+    input int layers, input int clip_channel, input int clip_sample, input int zero_column,
+    input int loaded, input int failed);
+
+import "DPI-C" kt_dpi_llr = function void kt_model_llr(
+    input int x_i, input int x_q, input int mu16, input int scale, input int shift,
+    input int modulation, input int erase, output int llr[8]);
+
+// MEMORY AND ERROR RANGES
+import "DPI-C" kt_dpi_reset = function void kt_model_reset();
+import "DPI-C" kt_dpi_mem_write_line = function void kt_model_mem_write_line(
+    input longint unsigned addr, input bit [511:0] data);
+import "DPI-C" kt_dpi_mem_read_line = function void kt_model_mem_read_line(
+    input longint unsigned addr, output bit [511:0] data);
+import "DPI-C" kt_dpi_mem_unwritten_reads = function longint unsigned kt_model_mem_unwritten_reads();
+import "DPI-C" kt_dpi_err_clear = function void kt_model_err_clear();
+import "DPI-C" kt_dpi_err_add = function void kt_model_err_add(
+    input longint unsigned lo, input longint unsigned hi, input int is_write, input int resp);
+
+// JOBS
+import "DPI-C" kt_dpi_run_job = function int kt_model_run_job(
+    input longint unsigned ring_base, input int ring_index);
+import "DPI-C" kt_dpi_job_result = function int kt_model_job_result(
+    input int job, output int job_id, output int code, output int detail,
+    output longint unsigned addr, output int detail_known, output int addr_known,
+    output int status_written, output int status_failed, output int halts, output int error_log);
+import "DPI-C" kt_dpi_job_accepts = function int kt_model_job_accepts(
+    input int job, input longint unsigned addr, input int detail);
+import "DPI-C" kt_dpi_job_eq = function int kt_model_job_eq(
+    input int job, input int sc, input int symbol, input int layer,
+    output int x_i, output int x_q, output int erased);
+
+// EXPECTED BYTES
+import "DPI-C" kt_dpi_expect_clear = function void kt_model_expect_clear();
+import "DPI-C" kt_dpi_expect_line = function int kt_model_expect_line(
+    input longint unsigned addr, output bit [511:0] data, output bit [63:0] mask);
+import "DPI-C" kt_dpi_expect_lines = function int kt_model_expect_lines();
+import "DPI-C" kt_dpi_expect_line_addr = function longint unsigned kt_model_expect_line_addr(input int n);
+
+`endif

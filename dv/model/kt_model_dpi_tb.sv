@@ -1,0 +1,101 @@
+// Calls every DPI import of the model once and checks the values that cross the boundary.
+module kt_model_dpi_tb;
+`include "kt_model_dpi.svh"
+
+  int errors = 0;
+
+  task automatic expect_equal(input string what, input longint got, input longint want);
+    if (got != want) begin
+      $display("FAIL %s: %0d, expected %0d", what, got, want);
+      errors++;
+    end
+  endtask
+
+  initial begin
+    int h[2048], y[1536], hs[2048], ys[1536], a[512], x[512], mf[384], eq[384];
+    int layer_exp[16], noise[16], noise_shift[16], mods[16], mu16[16], gain[16], gain_exp[16], rho[16], scale[16], shift[16];
+    int llr[8];
+    int exp_h, exp_y, clip_channel, clip_sample, zero_column, mf_exp, inv_exp, loaded, failed;
+    int job, job_id, code, detail, detail_known, addr_known, status_written, status_failed, halts, error_log;
+    int x_i, x_q, erased;
+    longint unsigned addr;
+    bit [511:0] line, data;
+    bit [63:0] mask;
+
+    // STAGES
+    // 2^17 sqrt(2) and 2^18 within the Newton error
+    expect_equal("rsqrt(2^17)", kt_model_rsqrt(1 << 17) inside {[185344:185383]}, 1);
+    expect_equal("recip(2^17)", kt_model_recip(1 << 17) inside {[262124:262143]}, 1);
+
+    foreach (h[i]) h[i] = 0;
+    foreach (y[i]) y[i] = 0;
+    h[0] = 1000;                 // layer 0, antenna 0, I
+    h[2 * 64 + 3] = -2000;       // layer 1, antenna 0, Q
+    y[2 * (64 * 11 + 15)] = 32767;  // symbol 11, antenna 15, I
+    kt_model_ingress(16, 3, h, y, exp_h, exp_y, clip_channel, clip_sample, zero_column, hs, ys);
+    expect_equal("exp_h", exp_h, 4);
+    expect_equal("exp_y", exp_y, 0);
+    expect_equal("clip_sample", clip_sample, 32'h800);
+    expect_equal("zero_column", zero_column, 32'h4);
+    expect_equal("h_shifted", hs[2 * 64 + 3], -32000);
+
+    kt_model_gram(16, 3, hs, ys, exp_h, zero_column, 0, 0, a, mf, layer_exp, noise, noise_shift, mf_exp);
+    expect_equal("A'(2,2) of the zero column", a[2 * (16 * 2 + 2)], 1 << 16);
+    expect_equal("n'(2)", noise[2], 1 << 16);
+
+    kt_model_chol(3, a, x, inv_exp, loaded, failed);
+    expect_equal("loaded", loaded, 0);
+    expect_equal("X(1,0) Hermitian", x[2 * 16], x[2]);
+
+    foreach (mods[i]) mods[i] = 0;
+    kt_model_sme(3, x, inv_exp, loaded, failed, mf, layer_exp, noise, noise_shift, mf_exp, exp_h, exp_y, mods,
+                 4096, eq, mu16, gain, gain_exp, rho, scale, shift);
+    expect_equal("fault entry", kt_model_fault_entry(3, 0, 32'h800, 32'h4, 0, 0),
+                 32'h0005_0004);
+
+    kt_model_llr(4096, -4096, 60000, 30000, 30, 0, 0, llr);
+    expect_equal("LLR bit 0 positive", llr[0] > 0, 1);
+    expect_equal("LLR bit 1 negative", llr[1] < 0, 1);
+    expect_equal("LLR bit 2 zero", llr[2], 0);
+
+    // MEMORY AND JOBS
+    kt_model_reset();
+    line = '0;
+    line[31:0] = 32'h0000_0022;          // U 2, 32 antennas
+    line[63:32] = 32'hCAFE_0001;         // job ID
+    line[95:64] = 32'h0000_0000;         // N 0, a bad descriptor
+    kt_model_mem_write_line(40'h12_0000_0100, line);
+    kt_model_mem_read_line(40'h12_0000_0100, data);
+    expect_equal("line round trip", data == line, 1);
+    line = '0;
+    line[8*'h20+:32] = 32'h0000_2040;    // status address at 0x60, bits 5:0 ignored
+    kt_model_mem_write_line(40'h12_0000_0140, line);
+    expect_equal("unwritten reads", kt_model_mem_unwritten_reads(), 0);
+
+    kt_model_err_clear();
+    kt_model_err_add(40'h9000, 40'h9000, 1, 2);
+    job = kt_model_run_job(40'h12_0000_0000, 1);
+    void'(kt_model_job_result(job, job_id, code, detail, addr, detail_known, addr_known,
+                              status_written, status_failed, halts, error_log));
+    expect_equal("job ID", job_id == 32'hCAFE_0001, 1);
+    expect_equal("code", code, 1);
+    expect_equal("detail", detail, 7);
+    expect_equal("status written", status_written, 1);
+    expect_equal("error log", error_log, 1);
+    expect_equal("accepts", kt_model_job_accepts(job, 0, 7), 1);
+    expect_equal("no x record", kt_model_job_eq(job, 0, 0, 0, x_i, x_q, erased), 0);
+
+    expect_equal("expected lines", kt_model_expect_lines(), 2);
+    expect_equal("first line", kt_model_expect_line_addr(0), 40'h2040);
+    expect_equal("line claimed", kt_model_expect_line(40'h2040, data, mask), 1);
+    expect_equal("status mask", mask, 64'h0FFF_FFFF_0FFF_FFFF | 64'hF000_0000_0000_0000);
+    expect_equal("status word 0", data[31:0], 32'hCAFE_0001);
+    expect_equal("status word 1", data[63:32], 32'h0001_0701);
+    kt_model_expect_clear();
+    expect_equal("cleared", kt_model_expect_lines(), 0);
+
+    if (errors == 0) $display("PASS");
+    else $fatal(1, "%0d DPI checks failed", errors);
+    $finish;
+  end
+endmodule

@@ -1,0 +1,512 @@
+#include "kt_model.h"
+
+#include <algorithm>
+#include <array>
+#include <cstring>
+#include <map>
+#include <set>
+#include <utility>
+#include <vector>
+
+namespace {
+
+const uint64_t kAddrMask = (uint64_t(1) << 40) - 1;
+const uint64_t kPage = 4096;
+
+// MEMORY
+struct memory_t {
+  std::map<uint64_t, std::array<uint8_t, 64>> lines;
+  uint64_t unwritten_reads = 0;
+
+  uint8_t byte(uint64_t addr) {
+    addr &= kAddrMask;
+    auto it = lines.find(addr & ~uint64_t(63));
+    if (it == lines.end()) {
+      unwritten_reads++;
+      return 0;
+    }
+    return it->second[addr & 63];
+  }
+
+  // a little-endian word, one lookup when it lies within a line
+  uint32_t word(uint64_t addr) {
+    addr &= kAddrMask;
+    if ((addr & 63) > 60) {
+      uint32_t value = 0;
+      for (int n = 0; n < 4; n++) value |= uint32_t(byte(addr + n)) << (8 * n);
+      return value;
+    }
+    auto it = lines.find(addr & ~uint64_t(63));
+    if (it == lines.end()) {
+      unwritten_reads += 4;
+      return 0;
+    }
+    const uint8_t *p = it->second.data() + (addr & 63);
+    return uint32_t(p[0]) | uint32_t(p[1]) << 8 | uint32_t(p[2]) << 16 | uint32_t(p[3]) << 24;
+  }
+
+  void write(uint64_t addr, uint8_t value) {
+    addr &= kAddrMask;
+    auto it = lines.find(addr & ~uint64_t(63));
+    if (it == lines.end()) {
+      it = lines.emplace(addr & ~uint64_t(63), std::array<uint8_t, 64>{}).first;
+    }
+    it->second[addr & 63] = value;
+  }
+};
+
+// EXPECTED BYTES
+struct expect_line_t {
+  uint8_t data[64] = {};
+  uint64_t owned = 0;  // some job writes the byte
+  uint64_t mask = 0;   // value claimed
+};
+
+struct expect_t {
+  std::map<uint64_t, expect_line_t> lines;
+  std::vector<uint64_t> index;
+  bool index_valid = false;
+
+  // A second owner makes the byte unspecified, so its claim is dropped for good.
+  void own(uint64_t addr, bool known, uint8_t value) {
+    addr &= kAddrMask;
+    expect_line_t &line = lines[addr & ~uint64_t(63)];
+    uint64_t bit = uint64_t(1) << (addr & 63);
+    if (line.owned & bit) {
+      line.mask &= ~bit;
+    } else {
+      line.owned |= bit;
+      if (known) {
+        line.mask |= bit;
+        line.data[addr & 63] = value;
+      }
+    }
+    index_valid = false;
+  }
+
+  void claim(uint64_t addr, uint8_t value) { own(addr, true, value); }
+  void touch(uint64_t addr) { own(addr, false, 0); }
+
+  void claim_word(uint64_t addr, uint32_t value) {
+    for (int n = 0; n < 4; n++) claim(addr + n, uint8_t(value >> (8 * n)));
+  }
+
+  void build_index() {
+    if (index_valid) return;
+    index.clear();
+    for (auto &entry : lines)
+      if (entry.second.mask) index.push_back(entry.first);
+    index_valid = true;
+  }
+};
+
+struct err_range_t {
+  uint64_t lo, hi;
+  bool is_write;
+  int resp;
+};
+
+// JOB RECORDS
+struct job_t {
+  kt_model_result_t result = {};
+  std::set<std::pair<uint64_t, int>> failing;  // exact (address, detail) pairs
+  std::vector<uint64_t> hit_lines;              // lines of failed writes
+  std::set<int> write_details;
+  std::set<uint64_t> owned_lines;
+  int32_t layers = 0, subcarriers = 0;
+  std::vector<int16_t> eq;       // [k][t][l][2]
+  std::vector<uint8_t> erased;   // [k][t][l]
+};
+
+struct state_t {
+  memory_t memory;
+  expect_t expect;
+  std::vector<err_range_t> errors;
+  std::vector<job_t> jobs;
+};
+
+state_t &state() {
+  static state_t s;
+  return s;
+}
+
+// DESCRIPTOR
+struct descriptor_t {
+  uint32_t word[32];
+  uint64_t addr(int offset) const { return (uint64_t(word[offset / 4 + 1] & 0xFF) << 32) | word[offset / 4]; }
+};
+
+int qm_of(int code) { return 2 * (code + 1); }
+
+bool smooth(uint32_t n) {
+  for (uint32_t p : {2u, 3u, 5u})
+    while (n % p == 0) n /= p;
+  return n == 1;
+}
+
+// bursts of one run, split at 4 KB boundaries
+void split_run(uint64_t start, uint64_t bytes, std::vector<std::pair<uint64_t, uint64_t>> &bursts) {
+  uint64_t addr = start & kAddrMask, end = addr + bytes;
+  while (addr < end) {
+    uint64_t stop = std::min(end, (addr / kPage + 1) * kPage);
+    bursts.push_back({addr, stop - 1});
+    addr = stop;
+  }
+}
+
+void read_hits(const std::vector<err_range_t> &errors, uint64_t lo, uint64_t hi,
+               std::set<std::pair<uint64_t, int>> &failing) {
+  for (const err_range_t &range : errors)
+    if (!range.is_write && !(hi < range.lo || range.hi < lo)) failing.insert({lo, range.resp});
+}
+
+}  // namespace
+
+extern "C" {
+
+// MEMORY AND ERROR RANGES
+void kt_model_reset(void) {
+  state_t &s = state();
+  s.memory = memory_t();
+  s.expect = expect_t();
+  s.errors.clear();
+  s.jobs.clear();
+}
+
+void kt_model_mem_write_line(uint64_t addr, const uint8_t *data) {
+  for (int n = 0; n < 64; n++) state().memory.write((addr & ~uint64_t(63)) + n, data[n]);
+}
+
+void kt_model_mem_write(uint64_t addr, const uint8_t *data, uint32_t count) {
+  for (uint32_t n = 0; n < count; n++) state().memory.write(addr + n, data[n]);
+}
+
+void kt_model_mem_read_line(uint64_t addr, uint8_t *data) {
+  memory_t &memory = state().memory;
+  auto it = memory.lines.find(addr & kAddrMask & ~uint64_t(63));
+  if (it == memory.lines.end())
+    std::memset(data, 0, 64);
+  else
+    std::memcpy(data, it->second.data(), 64);
+}
+
+uint64_t kt_model_mem_unwritten_reads(void) { return state().memory.unwritten_reads; }
+
+void kt_model_err_clear(void) { state().errors.clear(); }
+
+void kt_model_err_add(uint64_t lo, uint64_t hi, int32_t is_write, int32_t resp) {
+  state().errors.push_back({lo & kAddrMask, hi & kAddrMask, is_write != 0, resp});
+}
+
+// JOB
+int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
+  state_t &s = state();
+  s.jobs.emplace_back();
+  int32_t handle = int32_t(s.jobs.size() - 1);
+  job_t &job = s.jobs.back();
+  kt_model_result_t &res = job.result;
+
+  // descriptor fetch
+  uint64_t desc_addr = ((ring_base & kAddrMask & ~uint64_t(255)) + 256 * uint64_t(ring_index & 0xFFF)) & kAddrMask;
+  read_hits(s.errors, desc_addr, desc_addr + 127, job.failing);
+  if (!job.failing.empty()) {
+    res.code = KT_MODEL_DESC_READ_ERROR;
+    res.detail = job.failing.begin()->second;
+    res.addr = desc_addr;
+    res.detail_known = 1;
+    for (auto &f : job.failing) res.detail_known &= f.second == res.detail;
+    res.addr_known = 1;
+    res.halts = 1;
+    res.error_log = 1;
+    return handle;
+  }
+  descriptor_t d;
+  for (int n = 0; n < 32; n++) d.word[n] = s.memory.word(desc_addr + 4 * n);
+
+  // fields
+  uint32_t cfg = d.word[0];
+  int u = cfg & 31;
+  int antenna_code = cfg >> 5 & 3;
+  int mode = cfg >> 8 & 3;
+  int spacing = cfg >> 10 & 15;
+  int terms = cfg >> 14 & 3;
+  int precoder = cfg >> 17 & 1;
+  uint32_t rb_first = d.word[2] & 0x1FF, rbs = d.word[2] >> 16 & 0x1FF;
+  uint32_t noise_mant = d.word[3] & 0xFFFF;
+  int32_t noise_exp = int8_t(d.word[3] >> 16 & 0xFF);
+  uint32_t llr_scale = d.word[5] & 0xFFFF;
+  uint64_t modulation = uint64_t(d.word[7]) << 32 | d.word[6];
+  uint32_t waveform = d.word[8] & 0xFFFF;
+  uint64_t smp_addr = d.addr(0x28), chn_addr = d.addr(0x38), llr_addr = d.addr(0x48), fault_addr = d.addr(0x58);
+  uint64_t status_addr = d.addr(0x60) & ~uint64_t(63);
+  uint32_t smp_stride = d.word[0x30 / 4], chn_stride = d.word[0x40 / 4], llr_stride = d.word[0x50 / 4];
+  int b = antenna_code <= 2 ? 16 << antenna_code : 0;
+  res.job_id = d.word[1];
+
+  int qmax = 0;
+  bool mod_ok = true;
+  for (int l = 0; l < u && l < 16; l++) {
+    int code = modulation >> (4 * l) & 15;
+    if (code > 3) mod_ok = false;
+    else qmax = std::max(qmax, qm_of(code));
+  }
+  uint32_t used_layers = u >= 1 && u <= 16 ? (1u << u) - 1 : 0;
+  bool dfts_ok = true;
+  if (waveform & used_layers) dfts_ok = smooth(rbs) && rbs <= 270;
+
+  // descriptor checks
+  int detail = 0;
+  if (cfg >> 18) detail = 1;
+  else if (antenna_code > 2) detail = 2;
+  else if (u < 1 || u > 16 || u > b) detail = 3;
+  else if (mode > 2) detail = 4;
+  else if (mode == 1 && !(spacing == 1 || spacing == 2 || spacing == 3 || spacing == 4 || spacing == 6 || spacing == 12)) detail = 5;
+  else if (mode == 2 && !(terms >= 1 && terms <= 3)) detail = 6;
+  else if (rbs < 1 || rbs > 273 || rb_first + rbs > 273) detail = 7;
+  else if (!mod_ok) detail = 8;
+  else if (!dfts_ok) detail = 9;
+  else if (smp_addr % 128 || smp_stride % 128) detail = 10;
+  else if (chn_addr % 64 || chn_stride % 64) detail = 11;
+  else if (llr_addr % 64 || llr_stride % 64 || uint64_t(llr_stride) < 144 * uint64_t(rbs) * qmax) detail = 12;
+  else if (fault_addr % 64) detail = 13;
+
+  if (detail) {
+    res.code = KT_MODEL_BAD_DESCRIPTOR;
+    res.detail = detail;
+  } else if (mode != 0 || precoder || (waveform & used_layers)) {
+    res.code = KT_MODEL_UNSUPPORTED;
+  }
+  res.detail_known = 1;
+  res.addr_known = 1;
+
+  uint32_t counts[3] = {0, 0, 0};  // words 0x10, 0x14, 0x18
+  uint64_t sinr[16] = {};
+  int k_total = 12 * int(rbs);
+  bool data_job = res.code == KT_MODEL_OK;
+
+  // read errors
+  if (data_job) {
+    std::vector<std::pair<uint64_t, uint64_t>> bursts;
+    for (uint32_t rb = 0; rb < rbs; rb++) {
+      uint64_t offset = 48 * uint64_t(b) * rb;
+      for (int l = 0; l < u; l++) split_run(chn_addr + uint64_t(l) * chn_stride + offset, 48 * b, bursts);
+      for (int t = 0; t < 12; t++) split_run(smp_addr + uint64_t(t) * smp_stride + offset, 48 * b, bursts);
+    }
+    for (auto &burst : bursts) read_hits(s.errors, burst.first, burst.second, job.failing);
+    if (!job.failing.empty()) {
+      res.code = KT_MODEL_ABORTED;
+      res.detail = job.failing.begin()->second;
+      res.addr = job.failing.begin()->first;
+      res.detail_known = 1;
+      for (auto &f : job.failing) res.detail_known &= f.second == res.detail;
+      res.addr_known = job.failing.size() == 1;
+      data_job = false;
+    }
+  }
+
+  // subcarriers
+  if (data_job) {
+    job.layers = u;
+    job.subcarriers = k_total;
+    job.eq.assign(size_t(k_total) * 12 * u * 2, 0);
+    job.erased.assign(size_t(k_total) * 12 * u, 0);
+
+    int32_t mods[16] = {};
+    for (int l = 0; l < u; l++) mods[l] = modulation >> (4 * l) & 3;
+
+    std::vector<int32_t> h(KT_MODEL_H_WORDS), y(KT_MODEL_Y_WORDS), hs(KT_MODEL_H_WORDS), ys(KT_MODEL_Y_WORDS);
+    std::vector<int32_t> a(KT_MODEL_A_WORDS), x(KT_MODEL_A_WORDS), mf(KT_MODEL_MF_WORDS), eq(KT_MODEL_MF_WORDS);
+    int32_t layer_exp[16], noise[16], noise_shift[16], mu16[16], gain[16], gain_exp[16], rho[16], scale[16], shift[16];
+    uint32_t flagged = 0, clipped_res = 0, loaded_count = 0, failed_count = 0;
+
+    for (int k = 0; k < k_total; k++) {
+      std::fill(h.begin(), h.end(), 0);
+      std::fill(y.begin(), y.end(), 0);
+      for (int l = 0; l < u; l++)
+        for (int ant = 0; ant < b; ant++) {
+          uint32_t v = s.memory.word(chn_addr + uint64_t(l) * chn_stride + 4 * (uint64_t(k) * b + ant));
+          h[KT_MODEL_H_INDEX(l, ant)] = int16_t(v & 0xFFFF);
+          h[KT_MODEL_H_INDEX(l, ant) + 1] = int16_t(v >> 16);
+        }
+      for (int t = 0; t < 12; t++)
+        for (int ant = 0; ant < b; ant++) {
+          uint32_t v = s.memory.word(smp_addr + uint64_t(t) * smp_stride + 4 * (uint64_t(k) * b + ant));
+          y[KT_MODEL_Y_INDEX(t, ant)] = int16_t(v & 0xFFFF);
+          y[KT_MODEL_Y_INDEX(t, ant) + 1] = int16_t(v >> 16);
+        }
+
+      int32_t exp_h, exp_y, clip_channel, clip_sample, zero_column, mf_exp, inv_exp, loaded, failed;
+      kt_model_ingress(b, u, h.data(), y.data(), &exp_h, &exp_y, &clip_channel, &clip_sample, &zero_column,
+                       hs.data(), ys.data());
+      kt_model_gram(b, u, hs.data(), ys.data(), exp_h, zero_column, int32_t(noise_mant), noise_exp, a.data(),
+                    mf.data(), layer_exp, noise, noise_shift, &mf_exp);
+      kt_model_chol(u, a.data(), x.data(), &inv_exp, &loaded, &failed);
+      kt_model_sme(u, x.data(), inv_exp, loaded, failed, mf.data(), layer_exp, noise, noise_shift, mf_exp, exp_h, exp_y, mods,
+                   int32_t(llr_scale), eq.data(), mu16, gain, gain_exp, rho, scale, shift);
+
+      // LLRs
+      for (int t = 0; t < 12; t++)
+        for (int l = 0; l < u; l++) {
+          bool erase = clip_channel || failed || (zero_column >> l & 1) || (clip_sample >> t & 1);
+          int32_t xi = eq[KT_MODEL_MF_INDEX(t, l)], xq = eq[KT_MODEL_MF_INDEX(t, l) + 1];
+          size_t n = (size_t(k) * 12 + t) * u + l;
+          job.eq[2 * n] = int16_t(xi);
+          job.eq[2 * n + 1] = int16_t(xq);
+          job.erased[n] = erase;
+
+          int32_t llr[8];
+          kt_model_llr(xi, xq, mu16[l], scale[l], shift[l], mods[l], erase, llr);
+          int qm = qm_of(mods[l]);
+          uint64_t base = llr_addr + uint64_t(l) * llr_stride + uint64_t(qm) * (uint64_t(k_total) * t + k);
+          for (int j = 0; j < qm; j++) s.expect.claim(base + j, uint8_t(llr[j]));
+        }
+
+      // fault entry and counts
+      uint32_t entry = kt_model_fault_entry(u, clip_channel, clip_sample, zero_column, loaded, failed);
+      s.expect.claim_word(fault_addr + 4 * uint64_t(k), entry);
+      if (entry & 0xFFFF) flagged++;
+      clipped_res += __builtin_popcount(uint32_t(clip_sample) & 0xFFF);
+      loaded_count += loaded;
+      failed_count += failed;
+      for (int l = 0; l < u; l++)
+        if (!(clip_channel || failed || (zero_column >> l & 1))) sinr[l] = std::min<uint64_t>(sinr[l] + uint32_t(rho[l]), 0xFFFFFFFFull);
+    }
+    counts[0] = (flagged & 0xFFFF) | (clipped_res & 0xFFFF) << 16;
+    counts[1] = (loaded_count & 0xFFFF) | (failed_count & 0xFFFF) << 16;
+
+    // write errors
+    for (int l = 0; l < u; l++) {
+      uint64_t start = llr_addr + uint64_t(l) * llr_stride;
+      uint64_t bytes = 144 * uint64_t(rbs) * qm_of(mods[l]);
+      for (uint64_t line = start & ~uint64_t(63); line < start + bytes; line += 64) job.owned_lines.insert(line & kAddrMask);
+    }
+    for (uint64_t line = fault_addr; line < fault_addr + 48 * uint64_t(rbs); line += 64) job.owned_lines.insert(line & kAddrMask);
+    for (uint64_t line : job.owned_lines)
+      for (const err_range_t &range : s.errors)
+        if (range.is_write && !(line + 63 < range.lo || range.hi < line)) {
+          job.hit_lines.push_back(line);
+          job.write_details.insert(range.resp);
+        }
+    if (!job.hit_lines.empty()) {
+      res.code = KT_MODEL_WRITE_ERROR;
+      res.detail = *job.write_details.begin();
+      res.detail_known = job.write_details.size() == 1;
+      res.addr_known = 0;
+
+      // Bursts never cross a page, so every byte outside the pages of failed lines is written.
+      std::set<uint64_t> pages;
+      for (uint64_t line : job.hit_lines) pages.insert(line / kPage);
+      for (auto &entry : s.expect.lines)
+        if (pages.count(entry.first / kPage) && job.owned_lines.count(entry.first)) entry.second.mask = 0;
+    }
+  } else if (res.code == KT_MODEL_ABORTED) {
+    // an aborted job may have written any part of its buffers
+    for (int l = 0; l < u; l++) {
+      int code = modulation >> (4 * l) & 3;
+      uint64_t start = llr_addr + uint64_t(l) * llr_stride;
+      for (uint64_t n = 0; n < 144 * uint64_t(rbs) * qm_of(code); n++) s.expect.touch(start + n);
+    }
+    for (uint64_t n = 0; n < 48 * uint64_t(rbs); n++) s.expect.touch(fault_addr + n);
+  }
+
+  // status record
+  bool counted = res.code == KT_MODEL_OK || res.code == KT_MODEL_WRITE_ERROR;
+  res.status_written = 1;
+  for (const err_range_t &range : s.errors)
+    if (range.is_write && !(status_addr + 127 < range.lo || range.hi < status_addr)) res.status_failed = 1;
+  res.halts = res.status_failed;
+  res.error_log = (res.code != KT_MODEL_OK) + res.status_failed;
+
+  uint8_t record[128] = {};
+  auto put_word = [&](int offset, uint32_t value) {
+    for (int n = 0; n < 4; n++) record[offset + n] = uint8_t(value >> (8 * n));
+  };
+  put_word(0x00, res.job_id);
+  put_word(0x04, uint32_t(res.code) | uint32_t(res.detail & 0xFF) << 8 | (ring_index & 0xFFF) << 16);
+  put_word(0x08, res.addr_known ? uint32_t(res.addr) : 0);
+  put_word(0x0C, res.addr_known ? uint32_t(res.addr >> 32 & 0xFF) : 0);
+  if (counted) {
+    put_word(0x10, counts[0]);
+    put_word(0x14, counts[1]);
+    put_word(0x18, counts[2]);
+    for (int l = 0; l < u; l++) put_word(0x40 + 4 * l, uint32_t(sinr[l]));
+  }
+  for (int n = 0; n < 128; n++) {
+    bool unknown = res.status_failed || (n >= 0x1C && n < 0x20) || (n == 0x05 && !res.detail_known) ||
+                   (n >= 0x08 && n < 0x0D && !res.addr_known);
+    if (unknown)
+      s.expect.touch(status_addr + n);
+    else
+      s.expect.claim(status_addr + n, record[n]);
+  }
+  return handle;
+}
+
+int32_t kt_model_job_result(int32_t job, kt_model_result_t *result) {
+  state_t &s = state();
+  if (job < 0 || size_t(job) >= s.jobs.size()) return 0;
+  *result = s.jobs[job].result;
+  return 1;
+}
+
+int32_t kt_model_job_accepts(int32_t job, uint64_t addr, int32_t detail) {
+  state_t &s = state();
+  if (job < 0 || size_t(job) >= s.jobs.size()) return 0;
+  const job_t &j = s.jobs[job];
+  addr &= kAddrMask;
+  switch (j.result.code) {
+    case KT_MODEL_ABORTED:
+    case KT_MODEL_DESC_READ_ERROR:
+      return j.failing.count({addr, detail}) != 0;
+    case KT_MODEL_WRITE_ERROR:
+      // the failing burst starts in an owned line of the page of a failed line, at or below it
+      if (!j.write_details.count(detail) || !j.owned_lines.count(addr & ~uint64_t(63))) return 0;
+      for (uint64_t line : j.hit_lines)
+        if (addr / kPage == line / kPage && addr <= line + 63) return 1;
+      return 0;
+    default:
+      return addr == 0 && detail == j.result.detail;
+  }
+}
+
+int32_t kt_model_job_eq(int32_t job, int32_t sc, int32_t symbol, int32_t layer, int32_t *x_i, int32_t *x_q,
+                        int32_t *erased) {
+  state_t &s = state();
+  if (job < 0 || size_t(job) >= s.jobs.size()) return 0;
+  const job_t &j = s.jobs[job];
+  if (sc < 0 || sc >= j.subcarriers || symbol < 0 || symbol >= 12 || layer < 0 || layer >= j.layers) return 0;
+  size_t n = (size_t(sc) * 12 + symbol) * j.layers + layer;
+  *x_i = j.eq[2 * n];
+  *x_q = j.eq[2 * n + 1];
+  *erased = j.erased[n];
+  return 1;
+}
+
+// EXPECTATIONS
+void kt_model_expect_clear(void) { state().expect = expect_t(); }
+
+int32_t kt_model_expect_line(uint64_t addr, uint8_t *data, uint64_t *mask) {
+  expect_t &e = state().expect;
+  auto it = e.lines.find(addr & kAddrMask & ~uint64_t(63));
+  std::memset(data, 0, 64);
+  *mask = 0;
+  if (it == e.lines.end()) return 0;
+  for (int n = 0; n < 64; n++)
+    if (it->second.mask >> n & 1) data[n] = it->second.data[n];
+  *mask = it->second.mask;
+  return *mask != 0;
+}
+
+int32_t kt_model_expect_lines(void) {
+  expect_t &e = state().expect;
+  e.build_index();
+  return int32_t(e.index.size());
+}
+
+uint64_t kt_model_expect_line_addr(int32_t n) {
+  expect_t &e = state().expect;
+  e.build_index();
+  return n >= 0 && size_t(n) < e.index.size() ? e.index[n] : 0;
+}
+
+}  // extern "C"

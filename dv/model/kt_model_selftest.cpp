@@ -1,0 +1,1010 @@
+#include <cmath>
+#include <complex>
+#include <cstdarg>
+#include <cstdio>
+#include <cstring>
+#include <map>
+#include <random>
+#include <set>
+#include <vector>
+
+#include "kt_model.h"
+
+namespace {
+
+typedef std::complex<double> cd;
+
+long checks = 0, failures = 0;
+
+void check(bool ok, const char *format, ...) {
+  checks++;
+  if (ok) return;
+  failures++;
+  if (failures > 40) return;
+  va_list args;
+  va_start(args, format);
+  std::printf("FAIL ");
+  std::vprintf(format, args);
+  std::printf("\n");
+  va_end(args);
+}
+
+std::mt19937_64 rng(20240611);
+
+double gauss() {
+  static std::normal_distribution<double> dist(0.0, 1.0);
+  return dist(rng);
+}
+
+int uniform(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
+
+// REFERENCE LINEAR ALGEBRA
+// Inverse by Gauss-Jordan elimination with partial pivoting.
+std::vector<cd> invert(std::vector<cd> m, int n) {
+  std::vector<cd> inv(n * n, 0.0);
+  for (int i = 0; i < n; i++) inv[i * n + i] = 1.0;
+  for (int col = 0; col < n; col++) {
+    int pivot = col;
+    for (int r = col + 1; r < n; r++)
+      if (std::abs(m[r * n + col]) > std::abs(m[pivot * n + col])) pivot = r;
+    for (int c = 0; c < n; c++) {
+      std::swap(m[col * n + c], m[pivot * n + c]);
+      std::swap(inv[col * n + c], inv[pivot * n + c]);
+    }
+    cd scale = 1.0 / m[col * n + col];
+    for (int c = 0; c < n; c++) {
+      m[col * n + c] *= scale;
+      inv[col * n + c] *= scale;
+    }
+    for (int r = 0; r < n; r++) {
+      if (r == col) continue;
+      cd factor = m[r * n + col];
+      for (int c = 0; c < n; c++) {
+        m[r * n + c] -= factor * m[col * n + c];
+        inv[r * n + c] -= factor * inv[col * n + c];
+      }
+    }
+  }
+  return inv;
+}
+
+double frobenius(const std::vector<cd> &m) {
+  double sum = 0;
+  for (const cd &v : m) sum += std::norm(v);
+  return std::sqrt(sum);
+}
+
+// 3GPP TS 38.211 sec. 5.1 mapping, written out per modulation
+cd nr_symbol(int code, const int *b) {
+  auto s = [&](int j) { return 1.0 - 2.0 * b[j]; };
+  switch (code) {
+    case 0:
+      return cd(s(0), s(1)) / std::sqrt(2.0);
+    case 1:
+      return cd(s(0) * (2 - s(2)), s(1) * (2 - s(3))) / std::sqrt(10.0);
+    case 2:
+      return cd(s(0) * (4 - s(2) * (2 - s(4))), s(1) * (4 - s(3) * (2 - s(5)))) / std::sqrt(42.0);
+    default:
+      return cd(s(0) * (8 - s(2) * (4 - s(4) * (2 - s(6)))), s(1) * (8 - s(3) * (4 - s(5) * (2 - s(7))))) /
+             std::sqrt(170.0);
+  }
+}
+
+// all PAM levels of one dimension, value a/K, with the bits of that dimension
+void pam_levels(int code, std::vector<std::pair<double, int>> &levels) {
+  int m = code + 1;
+  levels.clear();
+  for (int pattern = 0; pattern < 1 << (2 * m); pattern++) {
+    int bits[8] = {};
+    for (int j = 0; j < 2 * m; j++) bits[j] = pattern >> j & 1;
+    if (pattern & 0xAA) continue;  // Q bits zero, I level only
+    int dim_bits = 0;
+    for (int c = 0; c < m; c++) dim_bits |= bits[2 * c] << c;
+    levels.push_back({nr_symbol(code, bits).real(), dim_bits});
+  }
+}
+
+// RSQRT AND RECIP
+void test_primitives() {
+  // Table relative errors bound the Newton step: rsqrt leaves 1.5 e^2 + 0.5 e^3, recip leaves e^2.
+  double rs_table = 0, rc_table = 0;
+  for (int i = 32; i < 128; i++) {
+    double entry = std::floor(131072.0 / std::sqrt((i + 0.5) / 128.0) + 0.5);
+    double tie = std::fabs(131072.0 / std::sqrt((i + 0.5) / 128.0) - std::floor(131072.0 / std::sqrt((i + 0.5) / 128.0)) - 0.5);
+    check(tie > 1e-6, "rsqrt table entry %d is within 1e-6 of a rounding tie", i);
+    for (double xv : {i / 128.0, (i + 1) / 128.0})
+      rs_table = std::max(rs_table, std::fabs(entry / 131072.0 * std::sqrt(xv) - 1.0));
+  }
+  for (int i = 0; i < 128; i++) {
+    double entry = std::floor(262144.0 / (1 + (i + 0.5) / 128.0) + 0.5);
+    for (double xv : {1 + i / 128.0, 1 + (i + 1) / 128.0}) rc_table = std::max(rc_table, std::fabs(entry / 262144.0 * xv - 1.0));
+  }
+  double rs_bound = 1.5 * rs_table * rs_table + 0.5 * rs_table * rs_table * rs_table;
+  double rc_bound = rc_table * rc_table;
+
+  double rs_worst = 0, rc_worst = 0;
+  int rs_bad = 0, rc_bad = 0;
+  for (uint32_t x = 1u << 16; x < 1u << 18; x++) {
+    double exact = 131072.0 / std::sqrt(x / 262144.0);
+    double got = kt_model_rsqrt(x);
+    double target = std::min(exact, 262143.0);
+    double error = std::fabs(got - target);
+    rs_worst = std::max(rs_worst, error / exact);
+    if (error > rs_bound * exact + 4) rs_bad++;
+  }
+  for (uint32_t x = 1u << 17; x < 1u << 18; x++) {
+    double exact = 262144.0 * 131072.0 / x;
+    double got = kt_model_recip(x);
+    double error = std::fabs(got - std::min(exact, 262143.0));
+    rc_worst = std::max(rc_worst, error / exact);
+    if (error > rc_bound * exact + 4) rc_bad++;
+  }
+  std::printf("rsqrt: worst relative error %.3g, bound %.3g + 4 LSB, %d inputs outside\n", rs_worst, rs_bound, rs_bad);
+  std::printf("recip: worst relative error %.3g, bound %.3g + 4 LSB, %d inputs outside\n", rc_worst, rc_bound, rc_bad);
+  check(rs_bad == 0, "rsqrt outside its error bound for %d inputs", rs_bad);
+  check(rc_bad == 0, "recip outside its error bound for %d inputs", rc_bad);
+}
+
+// SUBCARRIER HELPERS
+struct subcarrier_t {
+  int b, u;
+  std::vector<int32_t> h, y;
+};
+
+void random_subcarrier(subcarrier_t &sc, int b, int u, double sigma) {
+  sc.b = b;
+  sc.u = u;
+  sc.h.assign(KT_MODEL_H_WORDS, 0);
+  sc.y.assign(KT_MODEL_Y_WORDS, 0);
+  for (int l = 0; l < u; l++)
+    for (int a = 0; a < b; a++)
+      for (int c = 0; c < 2; c++) sc.h[KT_MODEL_H_INDEX(l, a) + c] = int32_t(std::lround(sigma * gauss()));
+  for (int t = 0; t < 12; t++)
+    for (int a = 0; a < b; a++)
+      for (int c = 0; c < 2; c++) sc.y[KT_MODEL_Y_INDEX(t, a) + c] = int32_t(std::lround(sigma * gauss()));
+}
+
+void encode_noise(double n0, int32_t &mant, int32_t &exp) {
+  if (n0 <= 0) {
+    mant = exp = 0;
+    return;
+  }
+  exp = int32_t(std::floor(std::log2(n0))) - 15;
+  mant = int32_t(std::lround(n0 / std::ldexp(1.0, exp)));
+  if (mant >= 65536) {
+    mant >>= 1;
+    exp++;
+  }
+}
+
+// CHOLESKY INVERSE AGAINST GAUSSIAN ELIMINATION
+void test_chol() {
+  int cases = 0, worst_u = 0;
+  double worst = 0;
+  for (int n = 0; n < 400; n++) {
+    int b = 16 << uniform(0, 2);
+    int u = uniform(1, std::min(16, b / 2));
+    subcarrier_t sc;
+    random_subcarrier(sc, b, u, std::ldexp(1.0, uniform(4, 12)));
+    int32_t eh, ey, cc, cs, zc, mant, exp, f, xe, loaded, failed;
+    std::vector<int32_t> hs(KT_MODEL_H_WORDS), ys(KT_MODEL_Y_WORDS), a(KT_MODEL_A_WORDS), mf(KT_MODEL_MF_WORDS),
+        x(KT_MODEL_A_WORDS);
+    int32_t le[16], noise[16], noise_shift[16];
+    kt_model_ingress(b, u, sc.h.data(), sc.y.data(), &eh, &ey, &cc, &cs, &zc, hs.data(), ys.data());
+    if (cc || zc) continue;
+    encode_noise(std::ldexp(1.0, uniform(0, 20)), mant, exp);
+    kt_model_gram(b, u, hs.data(), ys.data(), eh, zc, mant, exp, a.data(), mf.data(), le, noise, noise_shift, &f);
+    kt_model_chol(u, a.data(), x.data(), &xe, &loaded, &failed);
+
+    std::vector<cd> av(u * u), xv(u * u);
+    for (int i = 0; i < u; i++)
+      for (int j = i; j < u; j++) {
+        cd v(a[KT_MODEL_A_INDEX(i, j)] / 131072.0, a[KT_MODEL_A_INDEX(i, j) + 1] / 131072.0);
+        av[i * u + j] = v;
+        av[j * u + i] = std::conj(v);
+      }
+    for (int i = 0; i < u; i++)
+      for (int j = 0; j < u; j++)
+        xv[i * u + j] = cd(x[KT_MODEL_A_INDEX(i, j)], x[KT_MODEL_A_INDEX(i, j) + 1]) * std::ldexp(1.0, xe);
+    std::vector<cd> inv = invert(av, u);
+    double cond = frobenius(av) * frobenius(inv);
+    std::vector<cd> diff(u * u);
+    for (int i = 0; i < u * u; i++) diff[i] = xv[i] - inv[i];
+    double rel = frobenius(diff) / frobenius(inv);
+    check(!loaded && !failed, "chol case %d (B %d, U %d): loaded %d failed %d", n, b, u, loaded, failed);
+    // The fixed-point factor holds 17 fraction bits, so the error grows as cond 2^-17 times a small factor.
+    check(rel <= cond * std::ldexp(1.0, -12), "chol case %d (B %d, U %d): relative error %.3g, cond %.3g", n, b, u,
+          rel, cond);
+    for (int i = 0; i < u; i++)
+      for (int j = 0; j < u; j++)
+        check(x[KT_MODEL_A_INDEX(i, j)] == x[KT_MODEL_A_INDEX(j, i)] &&
+                  x[KT_MODEL_A_INDEX(i, j) + 1] == -x[KT_MODEL_A_INDEX(j, i) + 1],
+              "chol case %d: X not Hermitian at (%d, %d)", n, i, j);
+    if (rel > worst) {
+      worst = rel;
+      worst_u = u;
+    }
+    cases++;
+  }
+  std::printf("chol: %d random cases, worst relative error %.3g (U %d)\n", cases, worst, worst_u);
+  check(cases > 300, "chol: only %d usable random cases", cases);
+
+  // two identical layers without noise need loading
+  {
+    subcarrier_t sc;
+    random_subcarrier(sc, 32, 2, 3000);
+    for (int a = 0; a < 32; a++)
+      for (int c = 0; c < 2; c++) sc.h[KT_MODEL_H_INDEX(1, a) + c] = sc.h[KT_MODEL_H_INDEX(0, a) + c];
+    int32_t eh, ey, cc, cs, zc, f, xe, loaded, failed, le[16], noise[16], noise_shift[16];
+    std::vector<int32_t> hs(KT_MODEL_H_WORDS), ys(KT_MODEL_Y_WORDS), a(KT_MODEL_A_WORDS), mf(KT_MODEL_MF_WORDS),
+        x(KT_MODEL_A_WORDS);
+    kt_model_ingress(32, 2, sc.h.data(), sc.y.data(), &eh, &ey, &cc, &cs, &zc, hs.data(), ys.data());
+    kt_model_gram(32, 2, hs.data(), ys.data(), eh, zc, 0, 0, a.data(), mf.data(), le, noise, noise_shift, &f);
+    kt_model_chol(2, a.data(), x.data(), &xe, &loaded, &failed);
+    check(loaded == 1 && failed == 0, "identical layers: loaded %d failed %d, expected 1 0", loaded, failed);
+    std::vector<cd> av(4);
+    for (int i = 0; i < 2; i++)
+      for (int j = i; j < 2; j++) {
+        cd v(a[KT_MODEL_A_INDEX(i, j)] / 131072.0, a[KT_MODEL_A_INDEX(i, j) + 1] / 131072.0);
+        av[i * 2 + j] = v + (i == j ? std::ldexp(1.0, -8) : 0.0);
+        av[j * 2 + i] = std::conj(av[i * 2 + j]);
+      }
+    std::vector<cd> inv = invert(av, 2), diff(4);
+    for (int i = 0; i < 2; i++)
+      for (int j = 0; j < 2; j++)
+        diff[i * 2 + j] = cd(x[KT_MODEL_A_INDEX(i, j)], x[KT_MODEL_A_INDEX(i, j) + 1]) * std::ldexp(1.0, xe) - inv[i * 2 + j];
+    double rel = frobenius(diff) / frobenius(inv);
+    double cond = frobenius(av) * frobenius(inv);
+    check(rel <= cond * std::ldexp(1.0, -12), "identical layers: loaded inverse relative error %.3g, cond %.3g", rel, cond);
+  }
+
+  // pivot threshold: d = 31 needs loading and d = 32 does not
+  for (int pivot : {31, 32}) {
+    std::vector<int32_t> a(KT_MODEL_A_WORDS, 0), x(KT_MODEL_A_WORDS);
+    a[KT_MODEL_A_INDEX(0, 0)] = pivot;
+    int32_t xe, loaded, failed;
+    kt_model_chol(1, a.data(), x.data(), &xe, &loaded, &failed);
+    double want = 1.0 / ((pivot + (pivot < 32 ? 512 : 0)) / 131072.0);
+    double got = x[0] * std::ldexp(1.0, xe);
+    check(loaded == (pivot < 32) && !failed && std::fabs(got / want - 1) < 1e-3,
+          "pivot %d: loaded %d failed %d, inverse %.6g for %.6g", pivot, loaded, failed, got, want);
+  }
+
+  // L^-1 range: A'00 = 2^-8 and A'11 = 1/2 with the second pivot at 2^-10 give |M10| near 362,
+  // beyond the 2^8 limit; the second pivot at 2^-8 gives |M10| near 181, inside it.
+  for (double d1 : {std::ldexp(1.0, -10), std::ldexp(1.0, -8)}) {
+    double a00 = std::ldexp(1.0, -8), a11 = 0.5, a01 = std::sqrt(a00 * (a11 - d1));
+    double m10 = a01 / (a00 * std::sqrt(d1));
+    bool over = m10 > 256;
+    std::vector<int32_t> a(KT_MODEL_A_WORDS, 0), x(KT_MODEL_A_WORDS);
+    a[KT_MODEL_A_INDEX(0, 0)] = int32_t(std::lround(a00 * 131072));
+    a[KT_MODEL_A_INDEX(1, 1)] = int32_t(std::lround(a11 * 131072));
+    a[KT_MODEL_A_INDEX(0, 1)] = int32_t(std::lround(a01 * 131072));
+    int32_t xe, loaded, failed;
+    kt_model_chol(2, a.data(), x.data(), &xe, &loaded, &failed);
+    check(loaded == over && !failed, "M range, |M10| %.1f: loaded %d failed %d", m10, loaded, failed);
+    std::vector<cd> av(4), diff(4);
+    double load = over ? std::ldexp(1.0, -8) : 0;
+    av[0] = a[KT_MODEL_A_INDEX(0, 0)] / 131072.0 + load;
+    av[3] = a[KT_MODEL_A_INDEX(1, 1)] / 131072.0 + load;
+    av[1] = av[2] = a[KT_MODEL_A_INDEX(0, 1)] / 131072.0;
+    std::vector<cd> inv = invert(av, 2);
+    for (int i = 0; i < 2; i++)
+      for (int j = 0; j < 2; j++)
+        diff[i * 2 + j] = cd(x[KT_MODEL_A_INDEX(i, j)], x[KT_MODEL_A_INDEX(i, j) + 1]) * std::ldexp(1.0, xe) - inv[i * 2 + j];
+    double cond = frobenius(av) * frobenius(inv), rel = frobenius(diff) / frobenius(inv);
+    check(rel <= cond * std::ldexp(1.0, -12), "M range, |M10| %.1f: relative error %.3g, cond %.3g", m10, rel, cond);
+  }
+
+  // an indefinite A' fails with and without loading
+  {
+    std::vector<int32_t> a(KT_MODEL_A_WORDS, 0), x(KT_MODEL_A_WORDS, 1);
+    a[KT_MODEL_A_INDEX(0, 0)] = 1 << 16;
+    a[KT_MODEL_A_INDEX(1, 1)] = 1 << 16;
+    a[KT_MODEL_A_INDEX(0, 1)] = (1 << 17) - 1;
+    int32_t xe = 5, loaded, failed;
+    kt_model_chol(2, a.data(), x.data(), &xe, &loaded, &failed);
+    bool zero = true;
+    for (int32_t v : x) zero &= v == 0;
+    check(loaded == 1 && failed == 1 && xe == 0 && zero, "indefinite A': loaded %d failed %d xe %d X zero %d", loaded,
+          failed, xe, zero);
+  }
+}
+
+// LLR SIGNS AND VALUES FOR NOISELESS SYMBOLS
+void test_llr() {
+  const int32_t scales[] = {4096, 16384, 65535};
+  const double nus[] = {0.1, 0.01, 0.001};
+  int bad_sign = 0, bad_value = 0, total = 0, small = 0;
+  for (int code = 0; code < 4; code++) {
+    int qm = 2 * (code + 1);
+    for (double nu : nus)
+      for (int32_t s : scales) {
+        // one layer with X_00 = 2^17 (xe = -17) and n' chosen for the wanted nu
+        std::vector<int32_t> x(KT_MODEL_A_WORDS, 0), mf(KT_MODEL_MF_WORDS, 0), eq(KT_MODEL_MF_WORDS);
+        x[KT_MODEL_A_INDEX(0, 0)] = 1 << 17;
+        int32_t le[16] = {1}, noise[16] = {}, noise_shift[16] = {-17}, mods[16] = {code};
+        noise[0] = int32_t(std::lround(nu * 131072.0));
+        int32_t mu16[16], g[16], ge[16], rho[16], cm[16], csh[16];
+        kt_model_sme(1, x.data(), -17, 0, 0, mf.data(), le, noise, noise_shift, 0, 0, 0, mods, s, eq.data(), mu16, g, ge, rho, cm, csh);
+        double nu_coded = noise[0] / 131072.0;
+        double mu = mu16[0] / 65536.0, inv_nu = g[0] * std::ldexp(1.0, ge[0]);
+        check(std::fabs(inv_nu * nu_coded - 1) < 1e-4, "sme: 1/nu %.6g for nu %.6g", inv_nu, nu_coded);
+        check(std::fabs(mu - (1 - nu_coded)) <= 1.0 / 65536, "sme: mu %.6g for nu %.6g", mu, nu_coded);
+        double rho_exact = 16 * (1 / nu_coded - 1);
+        check(std::fabs(rho[0] - std::min(rho_exact, 1048575.0)) <= 1 + rho_exact * 1e-4, "sme: rho %d for nu %.6g",
+              rho[0], nu_coded);
+
+        std::vector<std::pair<double, int>> levels;
+        pam_levels(code, levels);
+        for (int pattern = 0; pattern < 1 << qm; pattern++) {
+          int bits[8] = {};
+          for (int j = 0; j < qm; j++) bits[j] = pattern >> j & 1;
+          cd d = nr_symbol(code, bits);
+          int32_t xi = int32_t(std::lround(4096 * mu * d.real())), xq = int32_t(std::lround(4096 * mu * d.imag()));
+          int32_t llr[8];
+          kt_model_llr(xi, xq, mu16[0], cm[0], csh[0], code, 0, llr);
+          for (int j = 0; j < qm; j++) {
+            // max-log value: s rho (min over bit 1 - min over bit 0), one dimension
+            double comp = (j % 2 ? xq : xi) / 4096.0 / mu;
+            double best[2] = {1e30, 1e30};
+            for (auto &lv : levels) {
+              int bit = lv.second >> (j / 2) & 1;
+              best[bit] = std::min(best[bit], (comp - lv.first) * (comp - lv.first));
+            }
+            double exact = s / 4096.0 * mu * inv_nu * (best[1] - best[0]);
+
+            // A noiseless LLR that rounds to zero carries no sign, so only the opposite sign is wrong there.
+            total++;
+            int want = bits[j] ? -1 : 1;
+            bool sign_ok = llr[j] * want > 0 || (llr[j] == 0 && std::fabs(exact) < 0.5);
+            if (!sign_ok) bad_sign++;
+            if (std::fabs(exact) < 0.5) small++;
+            double clamped = std::max(-127.0, std::min(127.0, exact));
+            if (std::fabs(llr[j] - clamped) > 1.0) {
+              bad_value++;
+              if (bad_value < 5)
+                std::printf("llr code %d nu %g s %d pattern %d bit %d: %d, max-log %.3f\n", code, nu, s, pattern, j,
+                            llr[j], exact);
+            }
+          }
+          int32_t erased[8];
+          kt_model_llr(xi, xq, mu16[0], cm[0], csh[0], code, 1, erased);
+          for (int j = 0; j < 8; j++) check(erased[j] == 0, "erased LLR %d is %d", j, erased[j]);
+          for (int j = qm; j < 8; j++) check(llr[j] == 0, "LLR %d above Qm is %d", j, llr[j]);
+        }
+      }
+  }
+  std::printf("llr: %d noiseless bits (%d with |max-log| below 0.5), %d wrong signs, %d more than 1 from max-log\n",
+              total, small, bad_sign, bad_value);
+  check(bad_sign == 0, "llr: %d wrong or zero signs", bad_sign);
+  check(small < total / 10, "llr: %d of %d bits below 0.5, too few signs tested", small, total);
+  check(bad_value == 0, "llr: %d values more than 1 from the max-log value", bad_value);
+}
+
+// JOB IMAGES
+struct job_spec_t {
+  uint32_t cfg_extra = 0;
+  int b = 16, u = 1, rbs = 1, first_rb = 0;
+  int mods[16] = {};
+  uint32_t waveform = 0;
+  int32_t noise_mant = 0, noise_exp = 0;
+  uint32_t llr_scale = 4096;
+  uint32_t job_id = 0x1234;
+  uint64_t ring = 0x10000, smp = 0x100000, chn = 0x400000, llr = 0x800000, fault = 0xC00000, status = 0xD00000;
+  uint32_t smp_stride = 0, chn_stride = 0, llr_stride = 0;
+  int index = 0;
+};
+
+void put32(uint8_t *p, uint32_t v) {
+  for (int n = 0; n < 4; n++) p[n] = uint8_t(v >> (8 * n));
+}
+
+void write_descriptor(const job_spec_t &j) {
+  uint8_t d[256] = {};
+  int code = j.b == 16 ? 0 : j.b == 32 ? 1 : 2;
+  uint64_t mod = 0;
+  for (int l = 0; l < 16; l++) mod |= uint64_t(j.mods[l] & 15) << (4 * l);
+  put32(d + 0x00, uint32_t(j.u) | uint32_t(code) << 5 | j.cfg_extra);
+  put32(d + 0x04, j.job_id);
+  put32(d + 0x08, uint32_t(j.first_rb) | uint32_t(j.rbs) << 16);
+  put32(d + 0x0C, uint32_t(j.noise_mant & 0xFFFF) | uint32_t(j.noise_exp & 0xFF) << 16);
+  put32(d + 0x14, j.llr_scale);
+  put32(d + 0x18, uint32_t(mod));
+  put32(d + 0x1C, uint32_t(mod >> 32));
+  put32(d + 0x20, j.waveform);
+  auto put_addr = [&](int offset, uint64_t a) {
+    put32(d + offset, uint32_t(a));
+    put32(d + offset + 4, uint32_t(a >> 32));
+  };
+  put_addr(0x28, j.smp);
+  put32(d + 0x30, j.smp_stride);
+  put_addr(0x38, j.chn);
+  put32(d + 0x40, j.chn_stride);
+  put_addr(0x48, j.llr);
+  put32(d + 0x50, j.llr_stride);
+  put_addr(0x58, j.fault);
+  put_addr(0x60, j.status);
+  kt_model_mem_write(j.ring + 256 * uint64_t(j.index), d, 256);
+}
+
+int qm_of(int code) { return 2 * (code + 1); }
+
+void default_strides(job_spec_t &j) {
+  uint32_t run = 48 * j.b * j.rbs;
+  j.chn_stride = (run + 63) / 64 * 64;
+  j.smp_stride = (run + 127) / 128 * 128;
+  int qmax = 0;
+  for (int l = 0; l < j.u; l++) qmax = std::max(qmax, qm_of(j.mods[l]));
+  j.llr_stride = (144 * j.rbs * qmax + 63) / 64 * 64;
+}
+
+void write_iq(uint64_t addr, int32_t i, int32_t q) {
+  uint8_t p[4];
+  put32(p, uint32_t(uint16_t(i)) | uint32_t(uint16_t(q)) << 16);
+  kt_model_mem_write(addr, p, 4);
+}
+
+// zero-filled inputs, so every byte the job reads is written
+void clear_inputs(const job_spec_t &j) {
+  std::vector<uint8_t> zero(std::max(j.chn_stride, j.smp_stride), 0);
+  for (int l = 0; l < j.u; l++) kt_model_mem_write(j.chn + uint64_t(l) * j.chn_stride, zero.data(), j.chn_stride);
+  for (int t = 0; t < 12; t++) kt_model_mem_write(j.smp + uint64_t(t) * j.smp_stride, zero.data(), j.smp_stride);
+}
+
+kt_model_result_t result_of(int handle) {
+  kt_model_result_t r;
+  std::memset(&r, 0, sizeof(r));
+  check(kt_model_job_result(handle, &r) == 1, "job handle %d unknown", handle);
+  return r;
+}
+
+// claimed bytes over the whole expectation store
+std::map<uint64_t, uint8_t> claimed_bytes() {
+  std::map<uint64_t, uint8_t> out;
+  int lines = kt_model_expect_lines();
+  for (int n = 0; n < lines; n++) {
+    uint64_t addr = kt_model_expect_line_addr(n);
+    uint8_t data[64];
+    uint64_t mask;
+    kt_model_expect_line(addr, data, &mask);
+    for (int b = 0; b < 64; b++)
+      if (mask >> b & 1) out[addr + b] = data[b];
+  }
+  return out;
+}
+
+// ACCURACY AGAINST DOUBLE MMSE
+void test_accuracy() {
+  const int snrs[] = {0, 10, 20, 30};
+  struct shape_t {
+    int b, u;
+    double sigma;
+  } shapes[] = {{64, 8, 1500}, {32, 16, 900}};
+  for (const shape_t &shape : shapes)
+    for (int snr : snrs) {
+      kt_model_reset();
+      job_spec_t j;
+      j.b = shape.b;
+      j.u = shape.u;
+      j.rbs = 24;
+      for (int l = 0; l < j.u; l++) j.mods[l] = l % 4;
+      default_strides(j);
+      double n0 = 2 * shape.sigma * shape.sigma / std::pow(10.0, snr / 10.0);
+      encode_noise(n0, j.noise_mant, j.noise_exp);
+      double n0_coded = j.noise_mant * std::ldexp(1.0, j.noise_exp);
+      write_descriptor(j);
+
+      int k_total = 12 * j.rbs;
+      std::vector<cd> h(size_t(k_total) * j.b * j.u), y(size_t(k_total) * 12 * j.b);
+      for (int k = 0; k < k_total; k++) {
+        for (int l = 0; l < j.u; l++)
+          for (int a = 0; a < j.b; a++) {
+            cd v(std::lround(shape.sigma * gauss()), std::lround(shape.sigma * gauss()));
+            h[(size_t(k) * j.u + l) * j.b + a] = v;
+            write_iq(j.chn + uint64_t(l) * j.chn_stride + 4 * (uint64_t(k) * j.b + a), int32_t(v.real()), int32_t(v.imag()));
+          }
+        for (int t = 0; t < 12; t++) {
+          std::vector<cd> s(j.u);
+          for (int l = 0; l < j.u; l++) {
+            int bits[8];
+            for (int &bit : bits) bit = uniform(0, 1);
+            s[l] = nr_symbol(j.mods[l], bits);
+          }
+          for (int a = 0; a < j.b; a++) {
+            cd v = std::sqrt(n0 / 2) * cd(gauss(), gauss());
+            for (int l = 0; l < j.u; l++) v += h[(size_t(k) * j.u + l) * j.b + a] * s[l];
+            cd q(std::lround(v.real()), std::lround(v.imag()));
+            q = cd(std::max(-32767.0, std::min(32766.0, q.real())), std::max(-32767.0, std::min(32766.0, q.imag())));
+            y[(size_t(k) * 12 + t) * j.b + a] = q;
+            write_iq(j.smp + uint64_t(t) * j.smp_stride + 4 * (uint64_t(k) * j.b + a), int32_t(q.real()), int32_t(q.imag()));
+          }
+        }
+      }
+
+      int handle = kt_model_run_job(j.ring, 0);
+      kt_model_result_t r = result_of(handle);
+      check(r.code == KT_MODEL_OK, "accuracy job: code %d", r.code);
+
+      double err = 0;
+      long count = 0;
+      for (int k = 0; k < k_total; k++) {
+        std::vector<cd> gram(j.u * j.u);
+        for (int i = 0; i < j.u; i++)
+          for (int m = 0; m < j.u; m++) {
+            cd sum = 0;
+            for (int a = 0; a < j.b; a++) sum += std::conj(h[(size_t(k) * j.u + i) * j.b + a]) * h[(size_t(k) * j.u + m) * j.b + a];
+            gram[i * j.u + m] = sum + (i == m ? n0_coded : 0.0);
+          }
+        std::vector<cd> inv = invert(gram, j.u);
+        for (int t = 0; t < 12; t++) {
+          std::vector<cd> mfv(j.u);
+          for (int i = 0; i < j.u; i++)
+            for (int a = 0; a < j.b; a++) mfv[i] += std::conj(h[(size_t(k) * j.u + i) * j.b + a]) * y[(size_t(k) * 12 + t) * j.b + a];
+          for (int i = 0; i < j.u; i++) {
+            cd ref = 0;
+            for (int m = 0; m < j.u; m++) ref += inv[i * j.u + m] * mfv[m];
+            int32_t xi, xq, erased;
+            if (!kt_model_job_eq(handle, k, t, i, &xi, &xq, &erased)) {
+              check(false, "accuracy job: no x record at (%d, %d, %d)", k, t, i);
+              continue;
+            }
+            check(!erased, "accuracy job: layer-RE (%d, %d, %d) erased", k, t, i);
+            err += std::norm(cd(xi, xq) / 4096.0 - ref);
+            count++;
+          }
+        }
+      }
+      double db = 10 * std::log10(err / count);
+      std::printf("accuracy: B %d U %d SNR %2d dB, %ld symbols, mean error %.1f dB against double MMSE\n", j.b, j.u, snr,
+                  count, db);
+      check(count == long(k_total) * 12 * j.u, "accuracy job: %ld symbols compared", count);
+      check(db <= -40.0, "accuracy: B %d U %d SNR %d dB mean error %.1f dB above -40 dB", j.b, j.u, snr, db);
+    }
+}
+
+// JOB LAYOUT AND FLAGS
+void test_layout() {
+  kt_model_reset();
+  job_spec_t j;
+  j.b = 16;
+  j.u = 3;
+  j.rbs = 2;
+  j.mods[0] = 0;
+  j.mods[1] = 1;
+  j.mods[2] = 3;
+  default_strides(j);
+  j.llr_stride += 128;  // a gap between layer buffers
+  encode_noise(2 * 2000.0 * 2000.0 / 100, j.noise_mant, j.noise_exp);
+  write_descriptor(j);
+  clear_inputs(j);
+  int k_total = 12 * j.rbs;
+  for (int k = 0; k < k_total; k++) {
+    for (int l = 0; l < j.u; l++)
+      for (int a = 0; a < j.b; a++)
+        write_iq(j.chn + uint64_t(l) * j.chn_stride + 4 * (uint64_t(k) * j.b + a), int32_t(2000 * gauss()), int32_t(2000 * gauss()));
+    for (int t = 0; t < 12; t++)
+      for (int a = 0; a < j.b; a++)
+        write_iq(j.smp + uint64_t(t) * j.smp_stride + 4 * (uint64_t(k) * j.b + a), int32_t(3000 * gauss()), int32_t(3000 * gauss()));
+  }
+  // subcarrier 5: symbol 3 clipped; subcarrier 7: layer 1 zero; subcarrier 9: channel clipped
+  write_iq(j.smp + 3 * uint64_t(j.smp_stride) + 4 * (5 * uint64_t(j.b) + 2), -32768, 0);
+  for (int a = 0; a < j.b; a++) write_iq(j.chn + 1 * uint64_t(j.chn_stride) + 4 * (7 * uint64_t(j.b) + a), 0, 0);
+  write_iq(j.chn + 4 * (9 * uint64_t(j.b) + 4), 100, 32767);
+  // subcarrier 11: every symbol clipped
+  for (int t = 0; t < 12; t++) write_iq(j.smp + t * uint64_t(j.smp_stride) + 4 * (11 * uint64_t(j.b)), 32767, 0);
+
+  int handle = kt_model_run_job(j.ring, 0);
+  kt_model_result_t r = result_of(handle);
+  check(r.code == KT_MODEL_OK && r.status_written && !r.status_failed && r.error_log == 0,
+        "layout job: code %d written %d failed %d log %d", r.code, r.status_written, r.status_failed, r.error_log);
+  check(kt_model_mem_unwritten_reads() == 0, "layout job read %llu unwritten bytes",
+        (unsigned long long)kt_model_mem_unwritten_reads());
+
+  // every output address from the layout formulas, each exactly once
+  std::map<uint64_t, int> owner;  // byte to its buffer
+  int overlaps = 0;
+  for (int l = 0; l < j.u; l++) {
+    int qm = qm_of(j.mods[l]);
+    uint64_t base = j.llr + uint64_t(l) * j.llr_stride;
+    for (int t = 0; t < 12; t++)
+      for (int k = 0; k < k_total; k++)
+        for (int b = 0; b < qm; b++) {
+          uint64_t addr = base + uint64_t(qm) * (uint64_t(12) * j.rbs * t + k) + b;
+          check(addr >= base && addr < base + 144 * uint64_t(j.rbs) * qm, "LLR address outside layer %d buffer", l);
+          overlaps += !owner.emplace(addr, l).second;
+        }
+  }
+  for (uint64_t n = 0; n < 48 * uint64_t(j.rbs); n++) overlaps += !owner.emplace(j.fault + n, 100).second;
+  for (uint64_t n = 0; n < 128; n++)
+    if (n < 0x1C || n >= 0x20) overlaps += !owner.emplace(j.status + n, 200).second;
+  check(overlaps == 0, "layout: %d output bytes addressed twice", overlaps);
+
+  std::map<uint64_t, uint8_t> claimed = claimed_bytes();
+  int missing = 0, extra = 0;
+  for (auto &o : owner) missing += !claimed.count(o.first);
+  for (auto &c : claimed) extra += !owner.count(c.first);
+  size_t llr_total = 0;
+  for (int l = 0; l < j.u; l++) llr_total += 144 * j.rbs * qm_of(j.mods[l]);
+  std::printf("layout: %zu LLR bytes, %d fault map bytes, %zu bytes claimed, %d missing, %d extra\n", llr_total,
+              48 * j.rbs, claimed.size(), missing, extra);
+  check(missing == 0 && extra == 0, "layout: %d output bytes not claimed, %d claimed outside the buffers", missing, extra);
+  check(claimed.size() == llr_total + 48 * j.rbs + 124, "layout: %zu bytes claimed", claimed.size());
+
+  // fault entries and erasure
+  auto fault = [&](int k) {
+    uint32_t v = 0;
+    for (int n = 0; n < 4; n++) v |= uint32_t(claimed[j.fault + 4 * k + n]) << (8 * n);
+    return v;
+  };
+  auto llr_byte = [&](int l, int t, int k, int b) {
+    int qm = qm_of(j.mods[l]);
+    return int8_t(claimed[j.llr + uint64_t(l) * j.llr_stride + uint64_t(qm) * (uint64_t(k_total) * t + k) + b]);
+  };
+  check(fault(5) == KT_MODEL_FAULT_CLIP_SAMPLE, "fault 5 is %08x", fault(5));
+  check(fault(7) == (KT_MODEL_FAULT_ZERO_COLUMN | 2), "fault 7 is %08x", fault(7));
+  check(fault(9) == (KT_MODEL_FAULT_CLIP_CHANNEL | 7), "fault 9 is %08x", fault(9));
+  check(fault(11) == (KT_MODEL_FAULT_CLIP_SAMPLE | 7), "fault 11 is %08x", fault(11));
+  int flagged = 0;
+  for (int k = 0; k < k_total; k++) flagged += (fault(k) & 0xFFFF) != 0;
+  check(flagged == 3, "layout: %d flagged subcarriers", flagged);
+  int nonzero_clean = 0;
+  for (int l = 0; l < j.u; l++)
+    for (int b = 0; b < qm_of(j.mods[l]); b++) {
+      check(llr_byte(l, 3, 5, b) == 0, "clipped sample: LLR (%d, 3, 5, %d) not erased", l, b);
+      check(llr_byte(l, 0, 9, b) == 0, "clipped channel: LLR (%d, 0, 9, %d) not erased", l, b);
+      check(llr_byte(l, 6, 11, b) == 0, "all symbols clipped: LLR (%d, 6, 11, %d) not erased", l, b);
+      check(l != 1 || llr_byte(1, 2, 7, b) == 0, "zero column: LLR (1, 2, 7, %d) not erased", b);
+      nonzero_clean += llr_byte(l, 4, 5, b) != 0;
+    }
+  check(nonzero_clean > 0, "layout: no LLR of an unflagged RE is non-zero");
+
+  // status counts: SINR sums skip subcarrier 9 for all layers and 7 for layer 1
+  auto status_word = [&](int offset) {
+    uint32_t v = 0;
+    for (int n = 0; n < 4; n++) v |= uint32_t(claimed[j.status + offset + n]) << (8 * n);
+    return v;
+  };
+  check(status_word(0x00) == j.job_id, "status job ID %08x", status_word(0x00));
+  check(status_word(0x04) == 0, "status code word %08x", status_word(0x04));
+  check(status_word(0x10) == (3u | 13u << 16), "status word 0x10 is %08x, expected 3 flagged and 13 clipped REs",
+        status_word(0x10));
+  check(status_word(0x14) == 0 && status_word(0x18) == 0, "status words 0x14 0x18 %08x %08x", status_word(0x14),
+        status_word(0x18));
+  for (int l = 0; l < 16; l++) {
+    uint32_t sum = status_word(0x40 + 4 * l);
+    check(l < j.u ? sum > 0 : sum == 0, "status SINR sum of layer %d is %u", l, sum);
+  }
+  // every claimed byte against the stage functions and the erasure and count rules
+  {
+    uint32_t fault_entries[24] = {};
+    uint64_t sums[16] = {};
+    int wrong_llr = 0, wrong_x = 0;
+    for (int k = 0; k < k_total; k++) {
+      std::vector<int32_t> h(KT_MODEL_H_WORDS, 0), y(KT_MODEL_Y_WORDS, 0), hs(KT_MODEL_H_WORDS), ys(KT_MODEL_Y_WORDS),
+          a(KT_MODEL_A_WORDS), mf(KT_MODEL_MF_WORDS), x(KT_MODEL_A_WORDS), eq(KT_MODEL_MF_WORDS);
+      for (int l = 0; l < j.u; l++)
+        for (int ant = 0; ant < j.b; ant++) {
+          uint8_t line[64];
+          uint64_t addr = j.chn + uint64_t(l) * j.chn_stride + 4 * (uint64_t(k) * j.b + ant);
+          kt_model_mem_read_line(addr & ~uint64_t(63), line);
+          const uint8_t *p = line + (addr & 63);
+          h[KT_MODEL_H_INDEX(l, ant)] = int16_t(p[0] | p[1] << 8);
+          h[KT_MODEL_H_INDEX(l, ant) + 1] = int16_t(p[2] | p[3] << 8);
+        }
+      for (int t = 0; t < 12; t++)
+        for (int ant = 0; ant < j.b; ant++) {
+          uint8_t line[64];
+          uint64_t addr = j.smp + uint64_t(t) * j.smp_stride + 4 * (uint64_t(k) * j.b + ant);
+          kt_model_mem_read_line(addr & ~uint64_t(63), line);
+          const uint8_t *p = line + (addr & 63);
+          y[KT_MODEL_Y_INDEX(t, ant)] = int16_t(p[0] | p[1] << 8);
+          y[KT_MODEL_Y_INDEX(t, ant) + 1] = int16_t(p[2] | p[3] << 8);
+        }
+      int32_t eh, ey, cc, cs, zc, f, xe, loaded, failed, le[16], noise[16], noise_shift[16];
+      int32_t mods[16] = {j.mods[0], j.mods[1], j.mods[2]}, mu16[16], g[16], ge[16], rho[16], cm[16], csh[16];
+      kt_model_ingress(j.b, j.u, h.data(), y.data(), &eh, &ey, &cc, &cs, &zc, hs.data(), ys.data());
+      kt_model_gram(j.b, j.u, hs.data(), ys.data(), eh, zc, j.noise_mant, j.noise_exp, a.data(), mf.data(), le, noise, noise_shift, &f);
+      kt_model_chol(j.u, a.data(), x.data(), &xe, &loaded, &failed);
+      kt_model_sme(j.u, x.data(), xe, loaded, failed, mf.data(), le, noise, noise_shift, f, eh, ey, mods, int32_t(j.llr_scale),
+                   eq.data(), mu16, g, ge, rho, cm, csh);
+      fault_entries[k] = kt_model_fault_entry(j.u, cc, cs, zc, loaded, failed);
+      for (int l = 0; l < j.u; l++) {
+        bool layer_erased = cc || failed || (zc >> l & 1);
+        if (!layer_erased) sums[l] += uint32_t(rho[l]);
+        for (int t = 0; t < 12; t++) {
+          int32_t llr[8], xi, xq, erased;
+          bool erase = layer_erased || (cs >> t & 1);
+          kt_model_llr(eq[KT_MODEL_MF_INDEX(t, l)], eq[KT_MODEL_MF_INDEX(t, l) + 1], mu16[l], cm[l], csh[l], mods[l], erase, llr);
+          for (int bit = 0; bit < qm_of(j.mods[l]); bit++) wrong_llr += llr_byte(l, t, k, bit) != llr[bit];
+          kt_model_job_eq(handle, k, t, l, &xi, &xq, &erased);
+          wrong_x += xi != eq[KT_MODEL_MF_INDEX(t, l)] || xq != eq[KT_MODEL_MF_INDEX(t, l) + 1] || erased != erase;
+        }
+      }
+    }
+    int wrong_fault = 0;
+    for (int k = 0; k < k_total; k++) wrong_fault += fault(k) != fault_entries[k];
+    check(wrong_llr == 0 && wrong_x == 0 && wrong_fault == 0,
+          "job assembly: %d LLR bytes, %d x records, %d fault entries differ from the stages", wrong_llr, wrong_x,
+          wrong_fault);
+    for (int l = 0; l < j.u; l++)
+      check(status_word(0x40 + 4 * l) == sums[l], "status SINR sum of layer %d is %u, stages give %llu", l,
+            status_word(0x40 + 4 * l), (unsigned long long)sums[l]);
+  }
+
+  int32_t xi, xq, erased;
+  check(kt_model_job_eq(handle, 7, 0, 1, &xi, &xq, &erased) && erased, "x record: zero column not marked erased");
+  check(kt_model_job_eq(handle, 7, 0, 0, &xi, &xq, &erased) && !erased, "x record: clean layer marked erased");
+  check(!kt_model_job_eq(handle, k_total, 0, 0, &xi, &xq, &erased), "x record beyond the allocation");
+}
+
+// DESCRIPTOR CHECKS AND UNSUPPORTED PARTS
+void expect_early(const char *name, const job_spec_t &j, int code, int detail) {
+  kt_model_reset();
+  write_descriptor(j);
+  int handle = kt_model_run_job(j.ring, uint32_t(j.index));
+  kt_model_result_t r = result_of(handle);
+  check(r.code == code && r.detail == detail, "%s: code %d detail %d, expected %d %d", name, r.code, r.detail, code, detail);
+  std::map<uint64_t, uint8_t> claimed = claimed_bytes();
+  check(claimed.size() == 124, "%s: %zu bytes claimed, expected the status record only", name, claimed.size());
+  uint8_t word4[4] = {claimed[j.status + 4], claimed[j.status + 5], claimed[j.status + 6], claimed[j.status + 7]};
+  check(word4[0] == code && word4[1] == detail && (word4[2] | word4[3] << 8) == j.index, "%s: status word 4 wrong", name);
+  check(kt_model_job_accepts(handle, 0, detail) == 1, "%s: zero address not accepted", name);
+}
+
+void test_descriptor_checks() {
+  job_spec_t base;
+  base.b = 16;
+  base.u = 2;
+  base.rbs = 4;
+  base.index = 7;
+  default_strides(base);
+
+  struct bad_t {
+    const char *name;
+    int detail;
+    void (*edit)(job_spec_t &);
+  } cases[] = {
+      {"reserved CFG bit", 1, [](job_spec_t &j) { j.cfg_extra = 1u << 20; }},
+      {"antenna code 3", 2, [](job_spec_t &j) { j.cfg_extra = 3u << 5; }},
+      {"U zero", 3, [](job_spec_t &j) { j.u = 0; }},
+      {"U 17", 3, [](job_spec_t &j) { j.u = 17; }},
+      {"mode 3", 4, [](job_spec_t &j) { j.cfg_extra = 3u << 8; }},
+      {"adaptive S 5", 5, [](job_spec_t &j) { j.cfg_extra = 1u << 8 | 5u << 10; }},
+      {"approximate terms 0", 6, [](job_spec_t &j) { j.cfg_extra = 2u << 8; }},
+      {"N zero", 7, [](job_spec_t &j) { j.rbs = 0; }},
+      {"first RB + N 274", 7, [](job_spec_t &j) { j.first_rb = 271; j.rbs = 3; }},
+      {"modulation code 4", 8, [](job_spec_t &j) { j.mods[1] = 4; }},
+      {"DFT-s-OFDM N 7", 9, [](job_spec_t &j) { j.waveform = 1; j.rbs = 7; j.llr_stride = 144 * 7 * 2; }},
+      {"sample stride 64", 10, [](job_spec_t &j) { j.smp_stride = 64 * 13; }},
+      {"channel address 32", 11, [](job_spec_t &j) { j.chn += 32; }},
+      {"LLR stride short", 12, [](job_spec_t &j) { j.llr_stride = 144 * 4 * 2 - 64; }},
+      {"fault address 16", 13, [](job_spec_t &j) { j.fault += 16; }},
+  };
+  for (const bad_t &c : cases) {
+    job_spec_t j = base;
+    c.edit(j);
+    expect_early(c.name, j, KT_MODEL_BAD_DESCRIPTOR, c.detail);
+  }
+  {
+    job_spec_t j = base;
+    j.u = 17;
+    j.cfg_extra = 3u << 5;  // detail 2 comes before detail 3
+    expect_early("antenna code before U", j, KT_MODEL_BAD_DESCRIPTOR, 2);
+  }
+  {
+    kt_model_reset();
+    job_spec_t j = base;
+    j.u = 16;
+    default_strides(j);
+    j.waveform = 1u << 16;  // above the layer field
+    write_descriptor(j);
+    clear_inputs(j);
+    kt_model_result_t r = result_of(kt_model_run_job(j.ring, uint32_t(j.index)));
+    check(r.code == KT_MODEL_OK, "16 layers on 16 antennas: code %d detail %d", r.code, r.detail);
+  }
+  struct unsupported_t {
+    const char *name;
+    void (*edit)(job_spec_t &);
+  } parts[] = {
+      {"adaptive mode", [](job_spec_t &j) { j.cfg_extra = 1u << 8 | 4u << 10; }},
+      {"approximate mode", [](job_spec_t &j) { j.cfg_extra = 2u << 8 | 2u << 14; }},
+      {"precoder export", [](job_spec_t &j) { j.cfg_extra = 1u << 17; }},
+      {"DFT-s-OFDM layer", [](job_spec_t &j) { j.waveform = 2; }},
+  };
+  for (const unsupported_t &p : parts) {
+    job_spec_t j = base;
+    p.edit(j);
+    expect_early(p.name, j, KT_MODEL_UNSUPPORTED, 0);
+  }
+}
+
+// ERROR INJECTION
+job_spec_t small_job(int b) {
+  job_spec_t j;
+  j.b = b;
+  j.u = 2;
+  j.rbs = 4;
+  default_strides(j);
+  encode_noise(1000, j.noise_mant, j.noise_exp);
+  return j;
+}
+
+int run_small(const job_spec_t &j) {
+  write_descriptor(j);
+  clear_inputs(j);
+  for (int k = 0; k < 12 * j.rbs; k++)
+    for (int a = 0; a < j.b; a++) {
+      for (int l = 0; l < j.u; l++)
+        write_iq(j.chn + uint64_t(l) * j.chn_stride + 4 * (uint64_t(k) * j.b + a), int32_t(1000 * gauss()), int32_t(1000 * gauss()));
+      for (int t = 0; t < 12; t++)
+        write_iq(j.smp + uint64_t(t) * j.smp_stride + 4 * (uint64_t(k) * j.b + a), int32_t(2000 * gauss()), int32_t(2000 * gauss()));
+    }
+  return kt_model_run_job(j.ring, uint32_t(j.index));
+}
+
+void test_errors() {
+  // one channel burst fails
+  {
+    kt_model_reset();
+    job_spec_t j = small_job(16);
+    uint64_t burst = j.chn + j.chn_stride + 48 * 16 * 2;  // layer 1, RB 2
+    kt_model_err_add(burst + 100, burst + 100, 0, KT_MODEL_RESP_SLVERR);
+    kt_model_result_t r = result_of(run_small(j));
+    check(r.code == KT_MODEL_ABORTED && r.detail == 1 && r.addr == burst && r.addr_known && r.detail_known,
+          "channel SLVERR: code %d detail %d addr %llx", r.code, r.detail, (unsigned long long)r.addr);
+    check(r.error_log == 1 && !r.halts, "channel SLVERR: log %d halts %d", r.error_log, r.halts);
+    std::map<uint64_t, uint8_t> claimed = claimed_bytes();
+    check(claimed.size() == 124, "aborted job: %zu bytes claimed", claimed.size());
+    uint32_t sum = 0;
+    for (int n = 0x10; n < 0x80; n++)
+      if (n < 0x1C || n >= 0x20) sum |= claimed[j.status + n];
+    check(sum == 0, "aborted job: counts not zero");
+  }
+
+  // a sample run crossing a 4 KB boundary fails in its second burst
+  {
+    kt_model_reset();
+    job_spec_t j = small_job(64);  // runs of 3072 bytes
+    j.smp = 0x200000 + 4096 - 1024;
+    uint64_t boundary = 0x200000 + 4096;
+    kt_model_err_add(boundary + 64, boundary + 127, 0, KT_MODEL_RESP_DECERR);
+    int handle = run_small(j);
+    kt_model_result_t r = result_of(handle);
+    check(r.code == KT_MODEL_ABORTED && r.detail == 2 && r.addr == boundary && r.addr_known,
+          "4 KB split: code %d detail %d addr %llx", r.code, r.detail, (unsigned long long)r.addr);
+    check(kt_model_job_accepts(handle, boundary, 2) && !kt_model_job_accepts(handle, j.smp, 2),
+          "4 KB split: accepted addresses wrong");
+  }
+
+  // two failing bursts: either address is acceptable and the address bytes are not claimed
+  {
+    kt_model_reset();
+    job_spec_t j = small_job(16);
+    uint64_t first = j.chn + 48 * 16 * 1, second = j.smp + 5 * uint64_t(j.smp_stride) + 48 * 16 * 3;
+    kt_model_err_add(first, first, 0, KT_MODEL_RESP_SLVERR);
+    kt_model_err_add(second + 8, second + 8, 0, KT_MODEL_RESP_WITHHELD);
+    int handle = run_small(j);
+    kt_model_result_t r = result_of(handle);
+    check(r.code == KT_MODEL_ABORTED && !r.addr_known && !r.detail_known, "two read errors: code %d known %d %d", r.code,
+          r.addr_known, r.detail_known);
+    check(kt_model_job_accepts(handle, first, 1) && kt_model_job_accepts(handle, second, 3) &&
+              !kt_model_job_accepts(handle, first, 3) && !kt_model_job_accepts(handle, second + 64, 3),
+          "two read errors: accepted set wrong");
+    uint8_t data[64];
+    uint64_t mask;
+    kt_model_expect_line(j.status, data, &mask);
+    check((mask & 0x1F20) == 0 && (mask & 0xE0DF) == 0xE0DF, "two read errors: status mask %016llx",
+          (unsigned long long)mask);
+  }
+
+  // a descriptor fetch error writes nothing and halts
+  {
+    kt_model_reset();
+    job_spec_t j = small_job(16);
+    j.index = 3;
+    uint64_t desc = j.ring + 3 * 256;
+    kt_model_err_add(desc + 0x70, desc + 0x70, 0, KT_MODEL_RESP_SLVERR);
+    int handle = run_small(j);
+    kt_model_result_t r = result_of(handle);
+    check(r.code == KT_MODEL_DESC_READ_ERROR && !r.status_written && r.halts && r.addr == desc && r.error_log == 1,
+          "descriptor error: code %d written %d halts %d", r.code, r.status_written, r.halts);
+    check(kt_model_expect_lines() == 0, "descriptor error: %d lines claimed", kt_model_expect_lines());
+
+    // bytes 0x80 to 0xFF are not read
+    kt_model_err_clear();
+    kt_model_err_add(desc + 0x80, desc + 0xFF, 0, KT_MODEL_RESP_SLVERR);
+    r = result_of(kt_model_run_job(j.ring, 3));
+    check(r.code == KT_MODEL_OK, "descriptor upper half: code %d", r.code);
+  }
+
+  // a write error in one LLR line
+  {
+    kt_model_reset();
+    job_spec_t j = small_job(16);
+    j.llr_stride = 8192;
+    j.llr = 0x800000;
+    uint64_t hit = j.llr + 8192 + 4096 + 128;  // layer 1, second page
+    kt_model_err_add(hit + 5, hit + 5, 1, KT_MODEL_RESP_SLVERR);
+    j.mods[1] = 3;
+    j.rbs = 4;  // layer 1 holds 4608 bytes, over two pages
+    int handle = run_small(j);
+    kt_model_result_t r = result_of(handle);
+    check(r.code == KT_MODEL_WRITE_ERROR && r.detail == 1 && r.detail_known && !r.addr_known && r.error_log == 1,
+          "write error: code %d detail %d", r.code, r.detail);
+    check(kt_model_job_accepts(handle, hit, 1) && kt_model_job_accepts(handle, j.llr + 8192 + 4096, 1) &&
+              !kt_model_job_accepts(handle, hit + 64, 1) && !kt_model_job_accepts(handle, j.llr + 8192, 1) &&
+              !kt_model_job_accepts(handle, hit, 2),
+          "write error: accepted set wrong");
+    std::map<uint64_t, uint8_t> claimed = claimed_bytes();
+    int in_page = 0, first_page = 0;
+    for (auto &c : claimed) {
+      in_page += c.first >= j.llr + 8192 + 4096 && c.first < j.llr + 8192 + 8192;
+      first_page += c.first >= j.llr + 8192 && c.first < j.llr + 8192 + 4096;
+    }
+    check(in_page == 0 && first_page == 4096, "write error: %d bytes claimed in the failed page, %d in the page before",
+          in_page, first_page);
+    uint32_t counts = 0;
+    for (int n = 0; n < 4; n++) counts |= claimed[j.status + 0x40 + n];
+    check(counts != 0, "write error: SINR sum of layer 0 not kept");
+  }
+
+  // a failed status write
+  {
+    kt_model_reset();
+    job_spec_t j = small_job(16);
+    kt_model_err_add(j.status + 64, j.status + 64, 1, KT_MODEL_RESP_DECERR);
+    kt_model_result_t r = result_of(run_small(j));
+    check(r.code == KT_MODEL_OK && r.status_failed && r.halts && r.error_log == 1,
+          "status write error: code %d failed %d halts %d log %d", r.code, r.status_failed, r.halts, r.error_log);
+    uint8_t data[64];
+    uint64_t mask;
+    check(!kt_model_expect_line(j.status, data, &mask) && !kt_model_expect_line(j.status + 64, data, &mask),
+          "status write error: status bytes claimed");
+  }
+
+  // a read error wins over a write error
+  {
+    kt_model_reset();
+    job_spec_t j = small_job(16);
+    kt_model_err_add(j.llr, j.llr, 1, KT_MODEL_RESP_SLVERR);
+    kt_model_err_add(j.smp, j.smp, 0, KT_MODEL_RESP_SLVERR);
+    kt_model_result_t r = result_of(run_small(j));
+    check(r.code == KT_MODEL_ABORTED && r.addr == j.smp, "read and write error: code %d", r.code);
+  }
+
+  // overlapping buffers of two jobs leave the shared bytes unclaimed
+  {
+    kt_model_reset();
+    job_spec_t a = small_job(16), b = small_job(16);
+    b.index = 1;
+    b.status = a.status + 128;
+    b.fault = a.fault + 64;
+    run_small(a);
+    run_small(b);
+    std::map<uint64_t, uint8_t> claimed = claimed_bytes();
+    int shared = 0;
+    for (uint64_t n = 64; n < 48 * 4; n++) shared += claimed.count(a.fault + n);
+    check(shared == 0, "overlapping fault maps: %d shared bytes claimed", shared);
+    check(claimed.count(a.fault) && claimed.count(b.fault + 48 * 4 - 1), "overlapping fault maps: own bytes dropped");
+  }
+}
+
+}  // namespace
+
+int main() {
+  test_primitives();
+  test_chol();
+  test_llr();
+  test_accuracy();
+  test_layout();
+  test_descriptor_checks();
+  test_errors();
+  std::printf("%ld checks, %ld failed\n", checks, failures);
+  if (checks == 0 || failures) {
+    std::printf("FAIL\n");
+    return 1;
+  }
+  std::printf("PASS\n");
+  return 0;
+}

@@ -1,0 +1,27 @@
+MODEL_DIR     := dv/model
+MODEL_SOURCES := $(MODEL_DIR)/kt_model.cpp $(MODEL_DIR)/kt_model_job.cpp
+MODEL_CXX     ?= g++
+MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(MODEL_DIR)
+
+# for testbenches that call the model through DPI-C
+KT_MODEL_DPI_SOURCES := $(MODEL_SOURCES) $(MODEL_DIR)/kt_model_dpi.cpp
+KT_MODEL_DPI_FLAGS   := -I$(MODEL_DIR) -CFLAGS -I$(abspath $(MODEL_DIR))
+VERILATOR_INCLUDE    = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include
+
+UNIT_TESTS += model_selftest model_dpi
+
+.PHONY: test-model_selftest test-model_dpi
+
+test-model_selftest:
+	mkdir -p $(BUILD_DIR)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $(BUILD_DIR)/model_selftest $(MODEL_DIR)/kt_model_selftest.cpp $(MODEL_SOURCES)
+	$(BUILD_DIR)/model_selftest
+
+# The generated prototypes are compiled together with kt_model_dpi.cpp, so an import that
+# disagrees with its C definition fails here instead of corrupting arguments.
+test-model_dpi:
+	$(VERILATOR) $(VERILATOR_FLAGS) --top-module kt_model_dpi_tb -Mdir $(BUILD_DIR)/model_dpi \
+	    $(KT_MODEL_DPI_FLAGS) $(MODEL_DIR)/kt_model_dpi_tb.sv $(KT_MODEL_DPI_SOURCES)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -fsyntax-only -I$(VERILATOR_INCLUDE) -I$(VERILATOR_INCLUDE)/vltstd \
+	    -include $(BUILD_DIR)/model_dpi/Vkt_model_dpi_tb__Dpi.h $(MODEL_DIR)/kt_model_dpi.cpp
+	$(BUILD_DIR)/model_dpi/Vkt_model_dpi_tb $(VERILATOR_RUN)
