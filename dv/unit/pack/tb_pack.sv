@@ -1,0 +1,843 @@
+// Testbench of kt_pack against a memory image built from the layout rules.
+module tb_pack;
+  import kt_pkg::*;
+
+  localparam int WatchdogCycles = 4_000_000;
+  localparam int DefaultJobs = 28;
+  localparam longint FirstAddr = 40'h0F_FFF0_0000;  // jobs cross the 4 GB line early
+
+  // JOB RECORD
+  class pack_job;
+    int index;
+    int tag;
+    bit no_data;
+    kt_code_e early_code;
+    int early_detail;
+    int layers;
+    int mods[KtMaxLayers];
+    int rb_count;
+    longint llr_addr;
+    longint llr_stride;
+    longint fault_addr;
+    longint status_addr;
+    int unsigned job_id;
+    int ring_index;
+
+    // planned events
+    int abort_mode;  // 0 none, 1 during the LLR stream, 2 after its last beat
+    int abort_beat;
+    int extra_tokens;  // tokens still sent after the abort
+    kt_code_e abort_code;
+    int abort_detail;
+    longint abort_addr;
+    int write_error;  // largest detail injected on data writes, 0 for none
+    int status_error;  // detail of the status write completion
+    int gap_percent;
+
+    // subcarrier records
+    int unsigned fault[];
+    int unsigned sinr_valid[];
+    int unsigned rho[];  // K x 16
+    int clipped[];
+
+    // progress
+    bit handed;
+    bit aborted;
+    bit llr_done;
+    bit stat_done;
+    longint arrival;
+    longint status_request;
+    int worst;
+    bit first_data_write;
+
+    function int qm(int layer);
+      return 2 * (mods[layer] + 1);
+    endfunction
+
+    function int sc_count();
+      return 12 * rb_count;
+    endfunction
+
+    function int quads();
+      return (layers + 3) / 4;
+    endfunction
+  endclass
+
+  // CLOCK AND RESET
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #5 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT
+  kt_ctx_if ctx_link ();
+  kt_job_if job_link ();
+  kt_llr_if llr_link ();
+  kt_stat_if stat_link ();
+  kt_wr_if wr_link ();
+  kt_done_if done_link ();
+  logic [KtTags-1:0] pipe_busy;
+
+  kt_pack u_dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctx      (ctx_link.user),
+      .job      (job_link.dst),
+      .llr      (llr_link.dst),
+      .stat     (stat_link.dst),
+      .wr       (wr_link.client),
+      .done     (done_link.src),
+      .pipe_busy(pipe_busy)
+  );
+
+  // TEST PLAN
+  pack_job jobs[$];
+  int job_count;
+  longint next_free;
+
+  function automatic longint round_up(longint value, longint unit);
+    return ((value + unit - 1) / unit) * unit;
+  endfunction
+
+  function automatic byte unsigned llr_value(int job, int layer, int symbol, int sc, int bit_index);
+    int unsigned mix;
+    mix = job * 32'h9E37_79B1 ^ layer * 32'h85EB_CA6B ^ symbol * 32'hC2B2_AE35 ^ sc * 32'h27D4_EB2F ^
+        bit_index * 32'h1656_67B1;
+    mix = mix ^ (mix >> 15);
+    mix = mix * 32'h2C1B_3C6D;
+    mix = mix ^ (mix >> 12);
+    return mix[7:0];
+  endfunction
+
+  function automatic pack_job make_job(int index);
+    pack_job job;
+    int qmax;
+    job = new();
+    job.index = index;
+    job.tag = index % KtTags;
+    job.early_code = KT_CODE_OK;
+    job.layers = $urandom_range(16, 1);
+    job.rb_count = $urandom_range(40, 1);
+    for (int layer = 0; layer < KtMaxLayers; layer++) job.mods[layer] = $urandom_range(3);
+    job.job_id = $urandom();
+    job.ring_index = (index * 7 + 3) % 4096;
+    job.gap_percent = ($urandom_range(2) == 0) ? 0 : $urandom_range(70, 10);
+    job.abort_code = KT_CODE_ABORTED;
+
+    // fixed cases
+    case (index)
+      0: begin
+        job.layers   = 16;
+        job.rb_count = 40;
+        for (int layer = 0; layer < KtMaxLayers; layer++) job.mods[layer] = 3;
+      end
+      1: begin
+        job.layers   = 1;
+        job.rb_count = 1;
+        job.mods[0]  = 0;
+      end
+      2: begin
+        job.no_data = 1'b1;
+        job.early_code = KT_CODE_BAD_DESCRIPTOR;
+        job.early_detail = 7;
+      end
+      3: begin
+        job.layers   = 1;
+        job.rb_count = 40;
+      end
+      4: begin
+        job.layers   = 3;
+        job.rb_count = KtMaxRb;
+      end
+      6: begin
+        job.layers   = 16;
+        job.rb_count = KtMaxRb;
+        for (int layer = 0; layer < KtMaxLayers; layer++) job.mods[layer] = layer % 2;
+      end
+      5: begin
+        job.abort_mode   = 1;
+        job.abort_detail = 2;
+      end
+      9: job.write_error = 3;
+      11: job.write_error = 1;
+      12: job.status_error = 1;
+      15: begin
+        job.abort_mode   = 2;
+        job.abort_code   = KT_CODE_SEQUENCE_ERROR;
+        job.abort_detail = 1;
+      end
+      17: begin
+        job.no_data = 1'b1;
+        job.early_code = KT_CODE_UNSUPPORTED;
+        job.early_detail = 0;
+      end
+      20: job.write_error = 2;
+      23: begin
+        job.abort_mode   = 1;
+        job.abort_beat   = 0;
+        job.abort_detail = 3;
+      end
+      default: ;
+    endcase
+    if (job.abort_mode == 1 && index != 23) begin
+      job.abort_beat = $urandom_range(job.sc_count() * KtSymbols * job.quads() - 1);
+    end
+    job.extra_tokens = $urandom_range(20);
+    job.abort_addr = {$urandom(), $urandom()} & 40'hFF_FFFF_FFC0;
+
+    // buffers, each job in its own address range
+    qmax = 0;
+    for (int layer = 0; layer < job.layers; layer++) if (job.qm(layer) > qmax) qmax = job.qm(layer);
+    job.llr_addr = round_up(next_free, 64) + 64 * $urandom_range(8);
+    job.llr_stride = round_up(144 * job.rb_count * qmax, 64) + 64 * $urandom_range(2);
+    job.fault_addr = round_up(job.llr_addr + job.layers * job.llr_stride, 64) +
+        64 * $urandom_range(1);
+    job.status_addr = round_up(job.fault_addr + 48 * job.rb_count, 64) + 64 * $urandom_range(1) +
+        $urandom_range(63);
+    next_free = round_up(job.status_addr + 128, 64);
+
+    // subcarrier records
+    job.fault = new[job.sc_count()];
+    job.sinr_valid = new[job.sc_count()];
+    job.rho = new[job.sc_count() * KtMaxLayers];
+    job.clipped = new[job.sc_count()];
+    for (int sc = 0; sc < job.sc_count(); sc++) begin
+      int unsigned entry;
+      entry = 0;
+      if ($urandom_range(3) == 0) entry = $urandom() & 32'h003F_FFFF;
+      job.fault[sc] = entry;
+      job.sinr_valid[sc] = $urandom() & 32'hFFFF;
+      job.clipped[sc] = ($urandom_range(4) == 0) ? $urandom_range(12) : 0;
+      for (int layer = 0; layer < KtMaxLayers; layer++) begin
+        job.rho[sc*KtMaxLayers+layer] = ($urandom_range(9) == 0) ? 16'hFFFF : $urandom_range(65535);
+      end
+    end
+    return job;
+  endfunction
+
+  // JOB QUEUE MODEL
+  // Starts jobs in ring order on free contexts, applies the planned aborts,
+  // frees a context on done and halts after a failed status write.
+  int     issue_index;
+  int     done_index;
+  int     active_job    [KtTags];
+  bit     abort_request [     $];
+  int     busy_delay    [KtTags];
+  int     halt_cycles;
+  int     halts_seen;
+  longint halted_cycles;
+  int     code_seen     [int];
+
+  function automatic kt_ctx_t job_context(pack_job job);
+    kt_ctx_t context_value;
+    context_value = '0;
+    context_value.job_id = job.job_id;
+    context_value.ring_index = KtRingIdxW'(job.ring_index);
+    context_value.early_code = job.early_code;
+    context_value.early_detail = 8'(job.early_detail);
+    context_value.layers = 5'(job.layers);
+    context_value.antennas = 7'd64;
+    context_value.rb_count = KtRbW'(job.rb_count);
+    for (int layer = 0; layer < KtMaxLayers; layer++)
+    context_value.modulation[layer] = 2'(job.mods[layer]);
+    context_value.llr_addr = KtAddrW'(job.llr_addr);
+    context_value.llr_stride = 32'(job.llr_stride);
+    context_value.fault_addr = KtAddrW'(job.fault_addr);
+    context_value.status_addr = KtAddrW'(job.status_addr);
+    return context_value;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_link.valid <= 1'b0;
+      job_link.tag <= '0;
+      job_link.no_data <= 1'b0;
+      ctx_link.ctx <= '0;
+      ctx_link.valid <= '0;
+      ctx_link.abort <= '0;
+      ctx_link.err <= '0;
+      ctx_link.halted <= 1'b0;
+      pipe_busy <= '0;
+      issue_index = 0;
+      done_index  = 0;
+      halt_cycles = 0;
+    end else begin
+      // job handshake
+      if (job_link.valid && job_link.ready) begin
+        pack_job job;
+        job = jobs[issue_index];
+        job.handed = 1'b1;
+        job.arrival = cycle;
+        active_job[job.tag] = job.index;
+        if (!job.no_data) pipe_busy[job.tag] <= 1'b1;
+        job_link.valid <= 1'b0;
+        issue_index++;
+      end else if (!job_link.valid && issue_index < job_count && !ctx_link.halted &&
+                   !ctx_link.valid[jobs[issue_index].tag] && $urandom_range(
+              3
+          ) == 0) begin
+        pack_job job;
+        job = jobs[issue_index];
+        ctx_link.ctx[job.tag] <= job_context(job);
+        ctx_link.valid[job.tag] <= 1'b1;
+        ctx_link.abort[job.tag] <= 1'b0;
+        ctx_link.err[job.tag] <= '0;
+        job_link.valid <= 1'b1;
+        job_link.tag <= KtTagW'(job.tag);
+        job_link.no_data <= job.no_data;
+      end
+
+      // planned aborts
+      for (int index = 0; index < job_count; index++) begin
+        pack_job job;
+        job = jobs[index];
+        if (abort_request[index] && !job.aborted) begin
+          job.aborted = 1'b1;
+          ctx_link.abort[job.tag] <= 1'b1;
+          ctx_link.err[job.tag] <= '{
+              valid: 1'b1,
+              code: job.abort_code,
+              detail: 8'(job.abort_detail),
+              addr: KtAddrW'(job.abort_addr)
+          };
+          busy_delay[job.tag] = $urandom_range(3000, 200);
+        end
+      end
+
+      // pipe_busy falls once both streams have handed over the job's last token
+      for (int tag = 0; tag < KtTags; tag++) begin
+        if (pipe_busy[tag]) begin
+          pack_job job;
+          job = jobs[active_job[tag]];
+          if (job.llr_done && job.stat_done) begin
+            if (job.aborted && busy_delay[tag] > 0) busy_delay[tag]--;
+            else pipe_busy[tag] <= 1'b0;
+          end
+        end
+      end
+
+      // halt after a failed status write, cleared later as software would
+      if (halt_cycles > 0) begin
+        halt_cycles--;
+        halted_cycles++;
+        if (halt_cycles == 0) ctx_link.halted <= 1'b0;
+      end
+
+      if (done_link.valid) begin
+        check_done();
+        ctx_link.valid[done_link.tag] <= 1'b0;
+        ctx_link.abort[done_link.tag] <= 1'b0;
+        ctx_link.err[done_link.tag]   <= '0;
+        if (done_link.status_failed) begin
+          ctx_link.halted <= 1'b1;
+          halt_cycles = $urandom_range(200, 20);
+          halts_seen++;
+        end
+      end
+    end
+  end
+
+  // LLR SOURCE
+  int llr_job;
+  int llr_sc;
+  int llr_symbol;
+  int llr_quad;
+  int llr_sent;
+  int llr_extra;
+  int llr_beats;
+  int llr_dropped_sent;
+
+  task automatic llr_advance(pack_job job);
+    llr_sent++;
+    if (job.aborted) llr_extra++;
+    llr_quad++;
+    if (llr_quad == job.quads()) begin
+      llr_quad = 0;
+      llr_symbol++;
+      if (llr_symbol == KtSymbols) begin
+        llr_symbol = 0;
+        llr_sc++;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      llr_link.valid <= 1'b0;
+      llr_job = 0;
+      llr_sc = 0;
+      llr_symbol = 0;
+      llr_quad = 0;
+      llr_sent = 0;
+      llr_extra = 0;
+    end else begin
+      if (llr_link.valid && llr_link.ready) begin
+        llr_beats++;
+        if (jobs[llr_job].aborted) llr_dropped_sent++;
+        llr_advance(jobs[llr_job]);
+      end
+      if (!llr_link.valid || llr_link.ready) begin
+        llr_link.valid <= 1'b0;
+        if (llr_job < job_count && jobs[llr_job].handed) begin
+          pack_job job;
+          bit finished;
+          job = jobs[llr_job];
+          finished = job.no_data || (llr_sc == job.sc_count()) || (job.aborted && llr_extra >= job.extra_tokens);
+          if (job.abort_mode == 1 && llr_sent == job.abort_beat && !abort_request[llr_job]) begin
+            abort_request[llr_job] = 1'b1;
+          end
+          if (job.abort_mode == 2 && llr_sc == job.sc_count() && !abort_request[llr_job]) begin
+            abort_request[llr_job] = 1'b1;
+          end
+          if (finished) begin
+            job.llr_done = 1'b1;
+            llr_job++;
+            llr_sc = 0;
+            llr_symbol = 0;
+            llr_quad = 0;
+            llr_sent = 0;
+            llr_extra = 0;
+          end else if ($urandom_range(99) >= job.gap_percent) begin
+            llr_link.valid <= 1'b1;
+            llr_link.tag <= KtTagW'(job.tag);
+            llr_link.sc <= KtScW'(llr_sc);
+            llr_link.symbol <= KtSymbolW'(llr_symbol);
+            llr_link.job_last <= (llr_sc == job.sc_count() - 1) && (llr_symbol == KtSymbols - 1) &&
+                (llr_quad == job.quads() - 1);
+            for (int lane = 0; lane < KtLanesPerBeat; lane++) begin
+              int layer;
+              kt_llr_lane_t lane_value;
+              layer = 4 * llr_quad + lane;
+              lane_value.valid = (layer < job.layers);
+              lane_value.layer = KtLayerW'(layer);
+              lane_value.modulation = kt_mod_e'(job.mods[layer%KtMaxLayers]);
+              for (int bit_index = 0; bit_index < KtMaxQm; bit_index++) begin
+                lane_value.llr[bit_index] = (layer < job.layers && bit_index < job.qm(layer)) ?
+                    llr_value(job.index, layer, llr_symbol, llr_sc, bit_index) : 8'($urandom());
+              end
+              llr_link.lane[lane] <= lane_value;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // STAT SOURCE
+  int stat_job;
+  int stat_sc;
+  int stat_extra;
+  int stat_records;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stat_link.valid <= 1'b0;
+      stat_job = 0;
+      stat_sc = 0;
+      stat_extra = 0;
+    end else begin
+      if (stat_link.valid && stat_link.ready) begin
+        stat_records++;
+        if (jobs[stat_job].aborted) stat_extra++;
+        stat_sc++;
+      end
+      if (!stat_link.valid || stat_link.ready) begin
+        stat_link.valid <= 1'b0;
+        if (stat_job < job_count && jobs[stat_job].handed) begin
+          pack_job job;
+          job = jobs[stat_job];
+          if (job.no_data || (stat_sc == job.sc_count()) || (job.aborted && stat_extra >= job.extra_tokens)) begin
+            job.stat_done = 1'b1;
+            stat_job++;
+            stat_sc = 0;
+            stat_extra = 0;
+          end else if ($urandom_range(99) >= job.gap_percent) begin
+            kt_sc_stat_t record;
+            record.tag = KtTagW'(job.tag);
+            record.sc = KtScW'(stat_sc);
+            record.job_last = (stat_sc == job.sc_count() - 1);
+            record.fault = job.fault[stat_sc];
+            record.sinr_valid = 16'(job.sinr_valid[stat_sc]);
+            for (int layer = 0; layer < KtMaxLayers; layer++) begin
+              record.rho[layer] = 16'(job.rho[stat_sc*KtMaxLayers+layer]);
+            end
+            record.clipped_res = 4'(job.clipped[stat_sc]);
+            stat_link.valid <= 1'b1;
+            stat_link.stat  <= record;
+          end
+        end
+      end
+    end
+  end
+
+  // WRITE PORT MODEL
+  typedef struct {
+    longint      addr;
+    int          beats;
+    int          beat;
+    int          job;
+    kt_wr_kind_e kind;
+    int          detail;
+  } request_t;
+
+  typedef struct {
+    int          tag;
+    kt_wr_kind_e kind;
+    int          detail;
+    longint      due;
+  } completion_t;
+
+  request_t     requests        [$];
+  completion_t  completions     [$];
+  byte unsigned memory          [longint];
+  int           write_count     [longint];
+  int           ready_percent;
+  int           w_ready_percent;
+  int           request_total;
+  int           beat_total;
+  int           error_total;
+
+  function automatic void check_owner(request_t request, longint addr);
+    pack_job job;
+    longint  offset;
+    job = jobs[request.job];
+    if (job.no_data && request.kind != KT_WR_STATUS) begin
+      $fatal(1, "pack: job %0d without data wrote kind %0d", job.index, request.kind);
+    end
+    unique case (request.kind)
+      KT_WR_LLR: begin
+        int layer;
+        offset = addr - job.llr_addr;
+        layer  = int'(offset / job.llr_stride);
+        if (offset < 0 || layer >= job.layers ||
+            offset % job.llr_stride >= 144 * job.rb_count * job.qm(
+                layer
+            )) begin
+          $fatal(1, "pack: job %0d LLR write to %h outside its buffers", job.index, addr);
+        end
+      end
+      KT_WR_FAULT: begin
+        offset = addr - job.fault_addr;
+        if (offset < 0 || offset >= 48 * job.rb_count) begin
+          $fatal(1, "pack: job %0d fault write to %h outside its map", job.index, addr);
+        end
+      end
+      KT_WR_STATUS: begin
+        offset = addr - (job.status_addr & ~longint'(63));
+        if (offset < 0 || offset >= 128) begin
+          $fatal(1, "pack: job %0d status write to %h outside its record", job.index, addr);
+        end
+      end
+      default: $fatal(1, "pack: write of unknown kind %0d", request.kind);
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_link.req_ready <= 1'b0;
+      wr_link.w_ready   <= 1'b0;
+      wr_link.b_valid   <= 1'b0;
+      ready_percent   = 70;
+      w_ready_percent = 70;
+    end else begin
+      if (cycle % 500 == 0) begin
+        ready_percent   = ($urandom_range(3) == 0) ? 100 : $urandom_range(90, 10);
+        w_ready_percent = ($urandom_range(3) == 0) ? 100 : $urandom_range(90, 10);
+      end
+
+      // requests
+      if (wr_link.req_valid && ctx_link.halted) $fatal(1, "pack: write request while halted");
+      if (wr_link.req_valid && wr_link.req_ready) begin
+        request_t request;
+        pack_job  job;
+        request.addr = longint'(wr_link.req_addr);
+        request.beats = int'(wr_link.req_beats);
+        request.beat = 0;
+        request.job = active_job[wr_link.req_tag];
+        request.kind = wr_link.req_kind;
+        job = jobs[request.job];
+        if (request.job != done_index) begin
+          $fatal(1, "pack: request of job %0d while job %0d is unfinished", request.job,
+                 done_index);
+        end
+        request.detail = 0;
+        if (request.kind == KT_WR_STATUS) begin
+          request.detail = job.status_error;
+          job.status_request = cycle;
+        end else if (job.write_error != 0 && (!job.first_data_write || $urandom_range(
+                4
+            ) == 0)) begin
+          // Only the first data write carries the largest detail, so a record that kept
+          // the latest error instead of the worst one shows.
+          request.detail = job.write_error;
+          if (job.first_data_write && job.write_error > 1) begin
+            request.detail = $urandom_range(job.write_error - 1, 1);
+          end
+          if (request.detail > job.worst) job.worst = request.detail;
+          error_total++;
+        end
+        job.first_data_write = 1'b1;
+        requests.push_back(request);
+        request_total++;
+      end
+      wr_link.req_ready <= ($urandom_range(99) < ready_percent);
+
+      // data
+      if (wr_link.w_valid && wr_link.w_ready) begin
+        if (requests.size() == 0) $fatal(1, "pack: write beat without a request");
+        for (int byte_index = 0; byte_index < KtWrDataW / 8; byte_index++) begin
+          if (wr_link.w_strb[byte_index]) begin
+            longint addr;
+            addr = requests[0].addr + 64 * requests[0].beat + byte_index;
+            check_owner(requests[0], addr);
+            memory[addr] = wr_link.w_data[8*byte_index+:8];
+            if (write_count.exists(addr)) write_count[addr]++;
+            else write_count[addr] = 1;
+          end
+        end
+        requests[0].beat++;
+        beat_total++;
+        if (wr_link.w_last != (requests[0].beat == requests[0].beats)) begin
+          $fatal(1, "pack: w_last %0b on beat %0d of %0d", wr_link.w_last, requests[0].beat,
+                 requests[0].beats);
+        end
+        if (wr_link.w_last) begin
+          completion_t completion;
+          completion.tag = jobs[requests[0].job].tag;
+          completion.kind = requests[0].kind;
+          completion.detail = requests[0].detail;
+          completion.due = cycle + $urandom_range(80, 1);
+          completions.push_back(completion);
+          void'(requests.pop_front());
+        end
+      end
+      wr_link.w_ready <= ($urandom_range(99) < w_ready_percent);
+
+      // completions, in any order
+      wr_link.b_valid <= 1'b0;
+      begin
+        int due[$];
+        due.delete();
+        for (int index = 0; index < completions.size(); index++) begin
+          if (completions[index].due <= cycle) due.push_back(index);
+        end
+        if (due.size() != 0) begin
+          int pick;
+          pick = due[$urandom_range(due.size()-1)];
+          wr_link.b_valid <= 1'b1;
+          wr_link.b_tag <= KtTagW'(completions[pick].tag);
+          wr_link.b_kind <= completions[pick].kind;
+          wr_link.b_detail <= 8'(completions[pick].detail);
+          completions.delete(pick);
+        end
+      end
+    end
+  end
+
+  // RESULT CHECKS
+  longint llr_bytes_checked;
+  longint fault_bytes_checked;
+
+  function automatic int unsigned read_word(longint addr);
+    int unsigned word;
+    word = 0;
+    for (int byte_index = 0; byte_index < 4; byte_index++) begin
+      if (!write_count.exists(addr + byte_index) || write_count[addr+byte_index] != 1) begin
+        $fatal(1, "pack: status byte %h written %0d times", addr + byte_index, write_count.exists(
+               addr + byte_index) ? write_count[addr+byte_index] : 0);
+      end
+      word |= int'(memory[addr+byte_index]) << (8 * byte_index);
+    end
+    return word;
+  endfunction
+
+  function automatic void check_byte(pack_job job, longint addr, byte unsigned expected,
+                                     bit complete, string what);
+    int count;
+    count = write_count.exists(addr) ? write_count[addr] : 0;
+    if (count > 1 || (complete && count != 1)) begin
+      $fatal(1, "pack: job %0d %s byte %h written %0d times", job.index, what, addr, count);
+    end
+    if (count == 1 && memory[addr] != expected) begin
+      $fatal(1, "pack: job %0d %s byte %h is %h, expected %h", job.index, what, addr, memory[addr],
+             expected);
+    end
+    write_count.delete(addr);
+    memory.delete(addr);
+  endfunction
+
+  function automatic void check_done();
+    pack_job job;
+    kt_code_e code;
+    int detail;
+    longint fail_addr;
+    bit totals;
+    longint status_base;
+    int unsigned words[32];
+    int unsigned flagged, clipped, loaded, failed, promoted;
+    longint sinr[KtMaxLayers];
+    int unsigned cycles;
+
+    if (done_index >= job_count) $fatal(1, "pack: done beyond the last job");
+    job = jobs[done_index];
+    if (int'(done_link.tag) != job.tag) begin
+      $fatal(1, "pack: done tag %0d, expected job %0d on tag %0d", done_link.tag, job.index,
+             job.tag);
+    end
+
+    // expected outcome
+    fail_addr = 0;
+    if (job.no_data) begin
+      code   = job.early_code;
+      detail = job.early_detail;
+    end else if (job.aborted) begin
+      code = job.abort_code;
+      detail = job.abort_detail;
+      fail_addr = job.abort_addr;
+    end else if (job.worst != 0) begin
+      code   = KT_CODE_WRITE_ERROR;
+      detail = job.worst;
+    end else begin
+      code   = KT_CODE_OK;
+      detail = 0;
+    end
+    totals = (code == KT_CODE_OK) || (code == KT_CODE_WRITE_ERROR);
+    if (done_link.code != code || int'(done_link.detail) != detail) begin
+      $fatal(1, "pack: job %0d done code %0d detail %0d, expected %0d %0d", job.index,
+             done_link.code, done_link.detail, code, detail);
+    end
+    if (done_link.status_failed != (job.status_error != 0) || int'(done_link.status_detail) != job.status_error) begin
+      $fatal(1, "pack: job %0d status_failed %0b detail %0d, expected detail %0d", job.index,
+             done_link.status_failed, done_link.status_detail, job.status_error);
+    end
+
+    // status record
+    flagged  = 0;
+    clipped  = 0;
+    loaded   = 0;
+    failed   = 0;
+    promoted = 0;
+    for (int layer = 0; layer < KtMaxLayers; layer++) sinr[layer] = 0;
+    if (totals) begin
+      for (int sc = 0; sc < job.sc_count(); sc++) begin
+        flagged += (job.fault[sc][15:0] != 0);
+        clipped += job.clipped[sc];
+        loaded += job.fault[sc][KtFaultLoaded];
+        failed += job.fault[sc][KtFaultFailed];
+        promoted += job.fault[sc][KtFaultPromoted];
+        for (int layer = 0; layer < job.layers; layer++) begin
+          if (job.sinr_valid[sc][layer]) sinr[layer] += job.rho[sc*KtMaxLayers+layer];
+        end
+      end
+      for (int layer = 0; layer < KtMaxLayers; layer++)
+      if (sinr[layer] > 64'hFFFF_FFFF) sinr[layer] = 64'hFFFF_FFFF;
+    end
+
+    status_base = job.status_addr & ~longint'(63);
+    for (int word = 0; word < 32; word++) words[word] = read_word(status_base + 4 * word);
+    cycles = words[7];
+    if (words[0] != job.job_id) $fatal(1, "pack: job %0d record job id %h", job.index, words[0]);
+    if (words[1] != {16'(job.ring_index), 8'(detail), 8'(code)}) begin
+      $fatal(1, "pack: job %0d record word 1 is %h", job.index, words[1]);
+    end
+    if (words[2] != fail_addr[31:0] || words[3] != 32'(fail_addr[39:32])) begin
+      $fatal(1, "pack: job %0d record address %h %h, expected %h", job.index, words[3], words[2],
+             fail_addr);
+    end
+    if (words[4] != {clipped[15:0], flagged[15:0]} || words[5] != {failed[15:0], loaded[15:0]} ||
+        words[6] != promoted) begin
+      $fatal(1, "pack: job %0d record counts %h %h %h, expected %h %h %h", job.index, words[4],
+             words[5], words[6], {clipped[15:0], flagged[15:0]}, {failed[15:0], loaded[15:0]},
+             promoted);
+    end
+    if (cycles == 0 || longint'(cycles) > job.status_request - job.arrival) begin
+      $fatal(1, "pack: job %0d record cycles %0d, request %0d cycles after arrival", job.index,
+             cycles, job.status_request - job.arrival);
+    end
+    for (int word = 8; word < 16; word++) begin
+      if (words[word] != 0)
+        $fatal(1, "pack: job %0d record word %0d is %h", job.index, word, words[word]);
+    end
+    for (int layer = 0; layer < KtMaxLayers; layer++) begin
+      if (words[16+layer] != sinr[layer][31:0]) begin
+        $fatal(1, "pack: job %0d SINR sum of layer %0d is %h, expected %h", job.index, layer,
+               words[16+layer], sinr[layer]);
+      end
+    end
+    for (int byte_index = 0; byte_index < 128; byte_index++) begin
+      write_count.delete(status_base + byte_index);
+      memory.delete(status_base + byte_index);
+    end
+
+    // LLR buffers and fault map
+    if (!job.no_data) begin
+      for (int layer = 0; layer < job.layers; layer++) begin
+        for (int symbol = 0; symbol < KtSymbols; symbol++) begin
+          for (int sc = 0; sc < job.sc_count(); sc++) begin
+            for (int bit_index = 0; bit_index < job.qm(layer); bit_index++) begin
+              longint addr;
+              addr = job.llr_addr + layer * job.llr_stride +
+                  job.qm(layer) * (12 * job.rb_count * symbol + sc) + bit_index;
+              check_byte(job, addr, llr_value(job.index, layer, symbol, sc, bit_index), totals,
+                         "LLR");
+              llr_bytes_checked++;
+            end
+          end
+        end
+      end
+      for (int sc = 0; sc < job.sc_count(); sc++) begin
+        for (int byte_index = 0; byte_index < 4; byte_index++) begin
+          check_byte(job, job.fault_addr + 4 * sc + byte_index, job.fault[sc][8*byte_index+:8],
+                     totals, "fault");
+          fault_bytes_checked++;
+        end
+      end
+    end
+
+    code_seen[int'(code)]++;
+    $display("pack: job %0d tag %0d U %0d N %0d code %0d detail %0d status_failed %0b, %0d cycles",
+             job.index, job.tag, job.layers, job.rb_count, code, detail, done_link.status_failed,
+             cycles);
+    done_index++;
+  endfunction
+
+  // RUN
+  initial begin
+    if (!$value$plusargs("jobs=%d", job_count)) job_count = DefaultJobs;
+    if (job_count < 24) $fatal(1, "pack: +jobs below 24 leaves planned cases out");
+    next_free = FirstAddr;
+    for (int index = 0; index < job_count; index++) begin
+      jobs.push_back(make_job(index));
+      abort_request.push_back(1'b0);
+    end
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    while (done_index < job_count && cycle < WatchdogCycles) @(posedge clk);
+    if (done_index < job_count) begin
+      $fatal(1, "pack: watchdog after %0d cycles, %0d of %0d jobs done", cycle, done_index,
+             job_count);
+    end
+    repeat (100) @(posedge clk);
+    if (wr_link.b_valid || completions.size() != 0 || requests.size() != 0 || write_count.size() != 0) begin
+      $fatal(1, "pack: %0d completions, %0d requests and %0d written bytes left after the last job",
+             completions.size(), requests.size(), write_count.size());
+    end
+    if (halts_seen == 0 || error_total == 0 || llr_dropped_sent == 0 || code_seen.size() < 6) begin
+      $fatal(1,
+             "pack: plan not exercised: %0d halts, %0d write errors, %0d dropped beats, %0d codes",
+             halts_seen, error_total, llr_dropped_sent, code_seen.size());
+    end
+    $display(
+        "pack: PASS, %0d jobs in order, %0d LLR and %0d fault bytes matched, %0d LLR beats, %0d stat records,",
+        job_count, llr_bytes_checked, fault_bytes_checked, llr_beats, stat_records);
+    $display(
+        "pack: %0d write requests, %0d beats, %0d injected write errors, %0d halted cycles, %0d cycles",
+        request_total, beat_total, error_total, halted_cycles, cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/pack/kt_pack_chk.sv
+rtl/pack/kt_pack_binds.sv

@@ -1,0 +1,505 @@
+// Assertions and cover points for kt_pack, attached by bind.
+module kt_pack_chk
+  import kt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // CONTEXT
+    input kt_ctx_t [KtTags-1:0] ctx,
+    input logic    [KtTags-1:0] abort,
+    input logic                 halted,
+    input logic    [KtTags-1:0] pipe_busy,
+
+    // JOBS
+    input logic              job_valid,
+    input logic              job_ready,
+    input logic [KtTagW-1:0] job_tag,
+
+    // LLR AND STAT INPUTS
+    input logic                              llr_valid,
+    input logic                              llr_ready,
+    input logic         [        KtTagW-1:0] llr_tag,
+    input logic         [         KtScW-1:0] llr_sc,
+    input logic         [     KtSymbolW-1:0] llr_symbol,
+    input logic                              llr_job_last,
+    input kt_llr_lane_t [KtLanesPerBeat-1:0] llr_lane,
+    input logic                              stat_valid,
+    input logic                              stat_ready,
+    input logic         [        KtTagW-1:0] stat_tag,
+    input logic         [         KtScW-1:0] stat_sc,
+    input logic                              stat_job_last,
+
+    // WRITE PORT
+    input logic                          req_valid,
+    input logic                          req_ready,
+    input logic        [    KtAddrW-1:0] req_addr,
+    input logic        [   KtBeatsW-1:0] req_beats,
+    input logic        [     KtTagW-1:0] req_tag,
+    input kt_wr_kind_e                   req_kind,
+    input logic                          w_valid,
+    input logic                          w_ready,
+    input logic        [  KtWrDataW-1:0] w_data,
+    input logic        [KtWrDataW/8-1:0] w_strb,
+    input logic                          w_last,
+    input logic                          b_valid,
+    input logic        [     KtTagW-1:0] b_tag,
+    input kt_wr_kind_e                   b_kind,
+    input logic        [            7:0] b_detail,
+
+    // DONE
+    input logic                  done_valid,
+    input kt_code_e              done_code,
+    input logic     [KtTagW-1:0] done_tag,
+    input logic                  done_status_failed,
+    input logic     [       7:0] done_status_detail,
+
+    // INTERNALS
+    input logic                      drain_re,
+    input logic                      drain_half,
+    input logic [KtLanesPerBeat-1:0] fill_we,
+    input logic                      fill_half,
+    input logic                      group_push,
+    input logic                      group_push_ready,
+    input logic                      order_push,
+    input logic                      order_push_ready
+);
+
+  localparam int Pending = 8;
+  localparam int BeatBytes = KtWrDataW / 8;
+  localparam longint LineBytes = 64'(KtWrDataW) / 8;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic req_fire;
+  logic w_fire;
+  logic llr_fire;
+  logic stat_fire;
+
+  assign req_fire = req_valid && req_ready;
+  assign w_fire = w_valid && w_ready;
+  assign llr_fire = llr_valid && llr_ready;
+  assign stat_fire = stat_valid && stat_ready;
+
+  // JOB ORDER MODEL
+  logic [KtTags-1:0][KtTagW-1:0] order_q;
+  logic [  KtTagW:0]             order_wr_q;
+  logic [  KtTagW:0]             order_rd_q;
+  logic [KtTagW-1:0]             oldest_tag;
+  logic                          any_job;
+  logic [       7:0]             outstanding_q;
+  logic                          status_sent_q;  // status requested, done not yet seen
+  logic                          status_back_q;  // status completion seen, done not yet seen
+  logic [       7:0]             status_detail_q;
+
+  assign oldest_tag = order_q[order_rd_q[KtTagW-1:0]];
+  assign any_job = (order_wr_q != order_rd_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_wr_q <= '0;
+      order_rd_q <= '0;
+      outstanding_q <= '0;
+      status_sent_q <= 1'b0;
+      status_back_q <= 1'b0;
+      status_detail_q <= '0;
+    end else begin
+      if (job_valid && job_ready) begin
+        order_q[order_wr_q[KtTagW-1:0]] <= job_tag;
+        order_wr_q <= order_wr_q + 1'b1;
+      end
+      if (done_valid) order_rd_q <= order_rd_q + 1'b1;
+      outstanding_q <= outstanding_q + 8'(req_fire) - 8'(b_valid);
+      if (req_fire && (req_kind == KT_WR_STATUS)) status_sent_q <= 1'b1;
+      if (b_valid && (b_kind == KT_WR_STATUS)) begin
+        status_back_q   <= 1'b1;
+        status_detail_q <= b_detail;
+      end
+      if (done_valid) begin
+        status_sent_q <= 1'b0;
+        status_back_q <= 1'b0;
+      end
+    end
+  end
+
+  // REQUESTS
+  a_control_known :
+  assert property (!$isunknown({req_valid, w_valid, done_valid, job_ready, llr_ready, stat_ready}));
+
+  a_no_new_request_while_halted :
+  assert property (req_valid && !$past(req_valid && !req_ready) |-> !halted);
+
+  a_request_held :
+  assert property (req_valid && !req_ready |=> req_valid && $stable(
+      {req_addr, req_beats, req_tag, req_kind}
+  ));
+
+  a_request_shape :
+  assert property (req_valid |-> (req_addr[5:0] == '0) && (req_beats != '0) && (req_beats <= 9'd256));
+
+  a_request_of_oldest_job :
+  assert property (req_valid |-> any_job && (req_tag == oldest_tag));
+
+  a_status_after_completions :
+  assert property (req_valid && (req_kind == KT_WR_STATUS) |-> (outstanding_q == '0));
+
+  a_nothing_after_status :
+  assert property (status_sent_q |-> !req_valid);
+
+  a_aborted_status_waits :
+  assert property (req_valid && (req_kind == KT_WR_STATUS) && abort[req_tag] |-> !pipe_busy[req_tag]);
+
+  a_status_address :
+  assert property (req_valid && (req_kind == KT_WR_STATUS) |->
+      (req_addr == {ctx[req_tag].status_addr[KtAddrW-1:6], 6'd0}) && (req_beats == 9'd2));
+
+  // LLR requests stay inside the job's layer buffers.
+  logic [KtAddrW-1:0] llr_end;
+
+  always_comb begin
+    logic [3:0] qm_max;
+    qm_max = '0;
+    for (int layer = 0; layer < KtMaxLayers; layer++) begin
+      if (5'(layer) < ctx[req_tag].layers) begin
+        if (4'(kt_qm(kt_mod_e'(ctx[req_tag].modulation[layer]))) > qm_max) begin
+          qm_max = 4'(kt_qm(kt_mod_e'(ctx[req_tag].modulation[layer])));
+        end
+      end
+    end
+    llr_end = ctx[req_tag].llr_addr + KtAddrW'(ctx[req_tag].llr_stride) * KtAddrW'(ctx[req_tag].layers - 5'd1) +
+        KtAddrW'(144) * KtAddrW'(ctx[req_tag].rb_count) * KtAddrW'(qm_max);
+  end
+
+  a_llr_in_buffer :
+  assert property (req_valid && (req_kind == KT_WR_LLR) |-> (req_addr >= ctx[req_tag].llr_addr) &&
+      (req_addr + KtAddrW'(BeatBytes) * KtAddrW'(req_beats) <= llr_end + KtAddrW'(BeatBytes - 1)));
+
+  // Fault lines of a job go out in address order.
+  logic [KtAddrW-1:0] fault_next_q;
+  logic [ KtTagW-1:0] fault_tag_q;
+  logic               fault_seen_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fault_seen_q <= 1'b0;
+    end else begin
+      if (done_valid) fault_seen_q <= 1'b0;
+      if (req_fire && (req_kind == KT_WR_FAULT)) begin
+        fault_seen_q <= 1'b1;
+        fault_tag_q  <= req_tag;
+        fault_next_q <= req_addr + KtAddrW'(BeatBytes);
+      end
+    end
+  end
+
+  a_fault_line_order :
+  assert property (req_valid && (req_kind == KT_WR_FAULT) |-> (req_beats == 9'd1) &&
+      (fault_seen_q ? (req_addr == fault_next_q) && (req_tag == fault_tag_q) :
+                      (req_addr == ctx[req_tag].fault_addr)));
+
+  // WRITE DATA
+  logic        [      Pending-1:0][KtBeatsW-1:0] pend_beats_q;
+  kt_wr_kind_e [      Pending-1:0]               pend_kind_q;
+  logic        [      Pending-1:0][ KtAddrW-1:0] pend_addr_q;
+  logic        [$clog2(Pending):0]               pend_wr_q;
+  logic        [$clog2(Pending):0]               pend_rd_q;
+  logic        [     KtBeatsW-1:0]               beat_q;
+  logic                                          pend_any;
+  logic        [$clog2(Pending):0]               pend_count;
+  logic        [     KtBeatsW-1:0]               cur_beats;
+  kt_wr_kind_e                                   cur_kind;
+  logic                                          first_beat;
+  logic                                          final_beat;
+
+  assign pend_any   = (pend_wr_q != pend_rd_q);
+  assign pend_count = pend_wr_q - pend_rd_q;
+  assign cur_beats  = pend_beats_q[pend_rd_q[$clog2(Pending)-1:0]];
+  assign cur_kind   = pend_kind_q[pend_rd_q[$clog2(Pending)-1:0]];
+  assign first_beat = (beat_q == '0);
+  assign final_beat = (beat_q == cur_beats - 1'b1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_wr_q <= '0;
+      pend_rd_q <= '0;
+      beat_q <= '0;
+    end else begin
+      if (req_fire) begin
+        pend_beats_q[pend_wr_q[$clog2(Pending)-1:0]] <= req_beats;
+        pend_kind_q[pend_wr_q[$clog2(Pending)-1:0]] <= req_kind;
+        pend_addr_q[pend_wr_q[$clog2(Pending)-1:0]] <= req_addr;
+        pend_wr_q <= pend_wr_q + 1'b1;
+      end
+      if (w_fire) begin
+        beat_q <= final_beat ? '0 : beat_q + 1'b1;
+        if (final_beat) pend_rd_q <= pend_rd_q + 1'b1;
+      end
+    end
+  end
+
+  function automatic logic contiguous(input logic [BeatBytes-1:0] strb);
+    logic [BeatBytes-1:0] lowest;
+    lowest = strb & (~strb + 1'b1);
+    return (strb != '0) && (((strb + lowest) & strb) == '0);
+  endfunction
+
+  a_pending_room :
+  assert property (req_fire |-> 32'(pend_count) < Pending);
+
+  a_data_after_request :
+  assert property (w_valid |-> pend_any);
+
+  a_data_held :
+  assert property (w_valid && !w_ready |=> w_valid && $stable({w_data, w_strb, w_last}));
+
+  a_last_beat :
+  assert property (w_valid && pend_any |-> (w_last == final_beat));
+
+  a_strobe_runs :
+  assert property (w_valid && pend_any |-> contiguous(
+      w_strb
+  ) && (first_beat || w_strb[0]) && (final_beat || w_strb[BeatBytes-1]));
+
+  a_fault_strobes :
+  assert property (w_valid && pend_any && (cur_kind == KT_WR_FAULT) |-> w_strb[0] && ($countones(
+      w_strb
+  ) % 4 == 0));
+
+  a_status_strobes :
+  assert property (w_valid && pend_any && (cur_kind == KT_WR_STATUS) |-> (&w_strb));
+
+  // LLR RUNS
+  // Every (layer, symbol) segment of the oldest job is written as runs that each
+  // start where the previous one ended, so no byte is written twice or skipped.
+  kt_ctx_t job_ctx;
+  longint row_bytes[KtMaxLayers];  // 12 N Qm
+  logic [KtMaxLayers-1:0][KtSymbols-1:0][31:0] seg_next_q;  // bytes of the segment written
+  logic [KtLayerW-1:0] run_layer_q;
+  logic [KtSymbolW-1:0] run_symbol_q;
+  logic [KtAddrW-1:0] beat_addr;
+  longint strobe_low;
+  longint strobe_high;
+  logic [KtLayerW-1:0] start_layer;
+  logic [KtSymbolW-1:0] start_symbol;
+  longint start_within;  // start byte within its segment
+  longint end_within;  // byte after the run within its segment
+  logic llr_beat;
+  logic segments_full;
+  logic fault_full;
+
+  assign job_ctx = ctx[oldest_tag];
+  assign beat_addr = pend_addr_q[pend_rd_q[$clog2(
+      Pending
+  )-1:0]] + KtAddrW'(BeatBytes) * KtAddrW'(beat_q);
+  assign llr_beat = w_fire && pend_any && (cur_kind == KT_WR_LLR);
+
+  always_comb begin
+    longint offset;
+    longint run_base;
+    for (int layer = 0; layer < KtMaxLayers; layer++) begin
+      row_bytes[layer] = 12 * longint'(job_ctx.rb_count) *
+          longint'(kt_qm(kt_mod_e'(job_ctx.modulation[layer])));
+    end
+
+    strobe_low  = 0;
+    strobe_high = 0;
+    for (int index = BeatBytes - 1; index >= 0; index--)
+    if (w_strb[index]) strobe_low = longint'(index);
+    for (int index = 0; index < BeatBytes; index++)
+    if (w_strb[index]) strobe_high = longint'(index);
+
+    offset = longint'(beat_addr) + strobe_low - longint'(job_ctx.llr_addr);
+    start_layer = '0;
+    start_symbol = '0;
+    for (int layer = 1; layer < KtMaxLayers; layer++) begin
+      if (offset >= longint'(job_ctx.llr_stride) * layer) start_layer = KtLayerW'(layer);
+    end
+    offset = offset - longint'(job_ctx.llr_stride) * start_layer;
+    for (int symbol = 1; symbol < KtSymbols; symbol++) begin
+      if (offset >= row_bytes[start_layer] * symbol) start_symbol = KtSymbolW'(symbol);
+    end
+    start_within = offset - row_bytes[start_layer] * start_symbol;
+
+    if (first_beat) begin
+      run_base = longint'(job_ctx.llr_stride) * start_layer + row_bytes[start_layer] * start_symbol;
+    end else begin
+      run_base = longint'(job_ctx.llr_stride) * run_layer_q + row_bytes[run_layer_q] * run_symbol_q;
+    end
+    end_within = longint'(beat_addr) + strobe_high + 1 - longint'(job_ctx.llr_addr) - run_base;
+
+    segments_full = 1'b1;
+    for (int layer = 0; layer < KtMaxLayers; layer++) begin
+      for (int symbol = 0; symbol < KtSymbols; symbol++) begin
+        if ((5'(layer) < job_ctx.layers) && (longint'(seg_next_q[layer][symbol]) != row_bytes[layer])) begin
+          segments_full = 1'b0;
+        end
+      end
+    end
+    fault_full = fault_seen_q && (longint'(fault_next_q) == longint'(job_ctx.fault_addr) +
+        (48 * longint'(job_ctx.rb_count) + LineBytes - 1) / LineBytes * LineBytes);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || done_valid) begin
+      seg_next_q <= '0;
+    end else if (llr_beat) begin
+      if (first_beat) begin
+        run_layer_q  <= start_layer;
+        run_symbol_q <= start_symbol;
+      end
+      if (final_beat) begin
+        if (first_beat) seg_next_q[start_layer][start_symbol] <= 32'(end_within);
+        else seg_next_q[run_layer_q][run_symbol_q] <= 32'(end_within);
+      end
+    end
+  end
+
+  a_llr_run_continues :
+  assert property (llr_beat && first_beat |-> (5'(start_layer) < job_ctx.layers) &&
+      (start_within == longint'(seg_next_q[start_layer][start_symbol])));
+
+  a_llr_run_in_segment :
+  assert property (llr_beat && final_beat |->
+      end_within <= row_bytes[first_beat ? start_layer : run_layer_q]);
+
+  a_job_complete :
+  assert property (done_valid && ((done_code == KT_CODE_OK) || (done_code == KT_CODE_WRITE_ERROR)) &&
+      (job_ctx.early_code == KT_CODE_OK) |-> segments_full && fault_full);
+
+  // COMPLETIONS AND DONE
+  a_completion_expected :
+  assert property (b_valid |-> (outstanding_q != '0) && (b_tag == oldest_tag));
+
+  a_status_completion_alone :
+  assert property (b_valid && (b_kind == KT_WR_STATUS) |-> status_sent_q && (outstanding_q == 8'd1));
+
+  a_done_after_status :
+  assert property (done_valid |-> status_back_q && any_job && (done_tag == oldest_tag) &&
+      (done_status_failed == (status_detail_q != '0)) && (done_status_detail == status_detail_q));
+
+  a_done_pulse :
+  assert property (done_valid |=> !done_valid);
+
+  a_done_follows_completion :
+  assert property (b_valid && (b_kind == KT_WR_STATUS) |=> done_valid);
+
+  // INPUT ORDER
+  // Beats of a job that is not aborted come in subcarrier, symbol, layer-group order.
+  logic [   KtTagW-1:0] llr_tag_q;
+  logic                 llr_seen_q;
+  logic [    KtScW-1:0] llr_sc_q;
+  logic [KtSymbolW-1:0] llr_symbol_q;
+  logic [          2:0] llr_quad_q;
+  logic [    KtScW-1:0] exp_sc;
+  logic [KtSymbolW-1:0] exp_symbol;
+  logic [          2:0] exp_quad;
+  logic [          2:0] quads;
+  logic                 llr_new_job;
+
+  assign quads = 3'((ctx[llr_tag].layers + 5'd3) >> 2);
+  assign llr_new_job = !llr_seen_q || (llr_tag != llr_tag_q);
+
+  always_comb begin
+    exp_sc = llr_sc_q;
+    exp_symbol = llr_symbol_q;
+    exp_quad = llr_quad_q + 3'd1;
+    if (exp_quad == quads) begin
+      exp_quad   = '0;
+      exp_symbol = llr_symbol_q + 1'b1;
+      if (exp_symbol == 4'(KtSymbols)) begin
+        exp_symbol = '0;
+        exp_sc = llr_sc_q + 1'b1;
+      end
+    end
+    if (llr_new_job) begin
+      exp_sc = '0;
+      exp_symbol = '0;
+      exp_quad = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      llr_seen_q <= 1'b0;
+    end else if (llr_fire && !abort[llr_tag]) begin
+      llr_seen_q <= 1'b1;
+      llr_tag_q <= llr_tag;
+      llr_sc_q <= llr_sc;
+      llr_symbol_q <= llr_symbol;
+      llr_quad_q <= exp_quad;
+    end
+  end
+
+  a_llr_order :
+  assert property (llr_fire && !abort[llr_tag] |-> (llr_sc == exp_sc) && (llr_symbol == exp_symbol));
+
+  a_llr_job_last :
+  assert property (llr_fire && !abort[llr_tag] |-> llr_job_last == ((exp_quad == quads - 3'd1) &&
+      (llr_symbol == 4'(KtSymbols - 1)) &&
+      (32'(llr_sc) == 12 * 32'(ctx[llr_tag].rb_count) - 1)));
+
+  for (genvar lane = 0; lane < KtLanesPerBeat; lane++) begin : g_lane
+    logic [4:0] layer;
+    assign layer = {exp_quad, 2'(lane)};
+
+    a_lane_layer :
+    assert property (llr_fire && !abort[llr_tag] |-> (llr_lane[lane].valid == (layer < ctx[llr_tag].layers)) &&
+        (!llr_lane[lane].valid || ((llr_lane[lane].layer == layer[3:0]) &&
+        (llr_lane[lane].modulation == kt_mod_e'(ctx[llr_tag].modulation[layer[3:0]])))));
+  end
+
+  logic [KtTagW-1:0] stat_tag_q;
+  logic              stat_seen_q;
+  logic [ KtScW-1:0] stat_sc_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat_seen_q <= 1'b0;
+    end else if (stat_fire && !abort[stat_tag]) begin
+      stat_seen_q <= 1'b1;
+      stat_tag_q  <= stat_tag;
+      stat_sc_q   <= stat_sc;
+    end
+  end
+
+  a_stat_order :
+  assert property (stat_fire && !abort[stat_tag] |-> (stat_sc == ((!stat_seen_q || (stat_tag != stat_tag_q)) ?
+      '0 : stat_sc_q + 1'b1)) && (stat_job_last == (32'(stat_sc) == 12 * 32'(ctx[stat_tag].rb_count) - 1)));
+
+  // INTERNALS
+  a_bank_one_side :
+  assert property (!(drain_re && (|fill_we) && (drain_half == fill_half)));
+
+  a_group_room :
+  assert property (group_push |-> group_push_ready);
+
+  a_order_room :
+  assert property (order_push |-> order_push_ready);
+
+  // COVERAGE
+  c_llr_dropped :
+  cover property (llr_fire && abort[llr_tag]);
+
+  c_stat_dropped :
+  cover property (stat_fire && abort[stat_tag]);
+
+  c_halted_request :
+  cover property (halted ##1 !halted ##[1:8] req_fire);
+
+  c_write_error :
+  cover property (b_valid && (b_kind != KT_WR_STATUS) && (b_detail != '0));
+
+  c_status_failed :
+  cover property (done_valid && done_status_failed);
+
+  c_both_banks :
+  cover property (drain_re && (|fill_we));
+
+  // context fields the checks above do not read
+  logic unused_data;
+  assign unused_data = ^{w_data, job_ctx};
+
+endmodule

@@ -1,0 +1,249 @@
+// Fill side of the LLR gather: places every layer-RE in the filling bank and closes groups.
+module kt_pack_fill
+  import kt_pkg::*;
+  import kt_pack_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    kt_ctx_if.user ctx,
+    kt_llr_if.dst  llr,
+
+    // JOB OF THE FILL SIDE
+    input  logic              job_valid,
+    input  logic [KtTagW-1:0] job_tag,
+    input  logic              job_no_data,
+    output logic              job_next,
+
+    // BANK WRITES
+    output logic                                         bank_half,
+    output logic [KtLanesPerBeat-1:0]                    bank_we,
+    output logic [KtLanesPerBeat-1:0][PackBankAddrW-1:0] bank_addr,
+    output logic [KtLanesPerBeat-1:0][    PackWordW-1:0] bank_data,
+
+    // FULL GROUPS
+    input  logic           [1:0] groups_held,
+    output logic                 group_valid,
+    output kt_pack_group_t       group
+);
+
+  localparam int Lanes = KtLanesPerBeat;
+
+  // Positions come from the fill side's own counters, so only the tag and the LLRs are kept.
+  typedef struct packed {
+    logic [KtTagW-1:0]               tag;
+    logic [Lanes-1:0][PackWordW-1:0] llr;
+  } beat_t;
+
+  typedef enum logic [1:0] {
+    FillIdle,
+    FillRun,
+    FillNext
+  } fill_state_e;
+
+  // INPUT REGISTER
+  beat_t beat_in;
+  beat_t beat;
+  logic  beat_valid;
+  logic  beat_ready;
+
+  always_comb begin
+    beat_in.tag = llr.tag;
+    for (int lane = 0; lane < Lanes; lane++) beat_in.llr[lane] = llr.lane[lane].llr;
+  end
+
+  // position fields of the link, compared with the counters by the checker only
+  logic unused_position;
+  always_comb begin
+    unused_position = ^{llr.sc, llr.symbol, llr.job_last};
+    for (int lane = 0; lane < Lanes; lane++) begin
+      unused_position ^= ^{llr.lane[lane].valid, llr.lane[lane].layer, llr.lane[lane].modulation};
+    end
+  end
+
+  kt_skid #(
+      .WIDTH($bits(beat_t))
+  ) u_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (llr.valid),
+      .in_ready (llr.ready),
+      .in_data  (beat_in),
+      .out_valid(beat_valid),
+      .out_ready(beat_ready),
+      .out_data (beat)
+  );
+
+  // JOB STATE
+  fill_state_e state_q;
+  logic [KtTagW-1:0] tag_q;
+  logic [4:0] layers_q;
+  kt_pack_geom_t geom_q;
+  logic [Lanes-1:0][PackBankAddrW-1:0] lane_words_q;  // i x 3G
+
+  // position of the next beat
+  logic [2:0] quad_q;  // layers 4 quad to 4 quad + 3
+  logic [KtSymbolW-1:0] symbol_q;
+  logic [3:0] sc_q;  // subcarrier within the RB
+  logic [PackGroupRbW-1:0] rb_q;  // RB within the group
+  logic [KtRbW-1:0] rb_left_q;  // RBs of the job not yet closed, this one included
+  logic [KtRbW-1:0] rb_base_q;
+  logic [PackRunWordsW-1:0] sc_word_q;  // subcarrier within the group over 4
+  logic [PackBankAddrW-1:0] symbol_base_q;
+  logic [PackBankAddrW-1:0] quad_base_q;
+  logic half_q;
+
+  logic held_full;
+  logic close_pending;
+  logic drop;
+  logic accept;
+  logic quad_end;
+  logic symbol_end;
+  logic rb_end;
+  logic job_end;
+  logic group_end;
+
+  assign close_pending = group_valid;
+  assign held_full = (3'(groups_held) + 3'(close_pending)) >= 3'd2;
+
+  // Tokens of an aborted job are taken and dropped wherever the fill side is.
+  assign drop = beat_valid && ctx.abort[beat.tag];
+  assign accept = beat_valid && !drop && (state_q == FillRun) && (beat.tag == tag_q) &&
+      !ctx.abort[tag_q] && !held_full;
+  assign beat_ready = drop || accept;
+
+  assign quad_end = (quad_q == geom_q.beats - 3'd1);
+  assign symbol_end = quad_end && (symbol_q == 4'(KtSymbols - 1));
+  assign rb_end = symbol_end && (sc_q == 4'(KtScPerRb - 1));
+  assign job_end = rb_end && (rb_left_q == KtRbW'(1));
+  assign group_end = rb_end && ((rb_q == geom_q.group_rbs - 1'b1) || job_end);
+
+  assign job_next = (state_q == FillNext);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= FillIdle;
+    end else begin
+      unique case (state_q)
+        FillIdle: begin
+          if (job_valid) state_q <= job_no_data ? FillNext : FillRun;
+        end
+        FillRun: begin
+          if (ctx.abort[tag_q] || (accept && job_end)) state_q <= FillNext;
+        end
+        default: state_q <= FillIdle;
+      endcase
+    end
+  end
+
+  // JOB SETUP AND POSITION
+  kt_pack_geom_t job_geom;
+  assign job_geom = kt_pack_geom(ctx.ctx[job_tag].layers);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      half_q <= 1'b0;
+      tag_q <= '0;
+      layers_q <= '0;
+      geom_q <= '0;
+      lane_words_q <= '0;
+      quad_q <= '0;
+      symbol_q <= '0;
+      sc_q <= '0;
+      rb_q <= '0;
+      rb_left_q <= '0;
+      rb_base_q <= '0;
+      sc_word_q <= '0;
+      symbol_base_q <= '0;
+      quad_base_q <= '0;
+    end else if ((state_q == FillIdle) && job_valid) begin
+      tag_q <= job_tag;
+      layers_q <= ctx.ctx[job_tag].layers;
+      geom_q <= job_geom;
+      lane_words_q[0] <= '0;
+      lane_words_q[1] <= PackBankAddrW'(job_geom.run_words);
+      lane_words_q[2] <= PackBankAddrW'({job_geom.run_words, 1'b0});
+      lane_words_q[3] <= PackBankAddrW'({job_geom.run_words, 1'b0}) + PackBankAddrW'(job_geom.run_words);
+      quad_q <= '0;
+      symbol_q <= '0;
+      sc_q <= '0;
+      rb_q <= '0;
+      rb_left_q <= ctx.ctx[job_tag].rb_count;
+      rb_base_q <= '0;
+      sc_word_q <= '0;
+      symbol_base_q <= '0;
+      quad_base_q <= '0;
+    end else if (accept) begin
+      if (!quad_end) begin
+        quad_q <= quad_q + 3'd1;
+        quad_base_q <= quad_base_q + geom_q.quad_words;
+      end else begin
+        quad_q <= '0;
+        quad_base_q <= '0;
+        if (!symbol_end) begin
+          symbol_q <= symbol_q + 1'b1;
+          symbol_base_q <= symbol_base_q + PackBankAddrW'(geom_q.symbol_words);
+        end else begin
+          symbol_q <= '0;
+          symbol_base_q <= '0;
+          sc_q <= rb_end ? '0 : sc_q + 4'd1;
+          if (sc_q[1:0] == 2'd3) sc_word_q <= sc_word_q + 1'b1;
+          if (rb_end) begin
+            rb_left_q <= rb_left_q - 1'b1;
+            rb_q <= rb_q + 1'b1;
+          end
+          if (group_end) begin
+            rb_q <= '0;
+            sc_word_q <= '0;
+            rb_base_q <= rb_base_q + KtRbW'(geom_q.group_rbs);
+            half_q <= !half_q;
+          end
+        end
+      end
+    end
+  end
+
+  // BANK WRITE STAGE
+  // Layer l of subcarrier k sits in lane bank (k + l) mod 4, so the four lanes of
+  // a beat hit four banks and a run reads four subcarriers per word address.
+  logic [Lanes-1:0] lane_live;
+  logic [Lanes-1:0][PackBankAddrW-1:0] lane_addr;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      lane_live[lane] = ({quad_q, 2'(lane)} < 5'(layers_q));
+      lane_addr[lane] = symbol_base_q + quad_base_q + lane_words_q[lane] + PackBankAddrW'(sc_word_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_we <= '0;
+      group_valid <= 1'b0;
+    end else begin
+      for (int bank = 0; bank < Lanes; bank++) begin
+        bank_we[bank] <= accept && lane_live[2'(bank)-sc_q[1:0]];
+      end
+      group_valid <= accept && group_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      bank_half <= half_q;
+      for (int bank = 0; bank < Lanes; bank++) begin
+        bank_addr[bank] <= lane_live[2'(bank)-sc_q[1:0]] ? lane_addr[2'(bank)-sc_q[1:0]] : '0;
+        bank_data[bank] <= beat.llr[2'(bank)-sc_q[1:0]];
+      end
+      group <= '{
+          half: half_q,
+          tag: tag_q,
+          rb_base: rb_base_q,
+          rbs: rb_q + 1'b1,
+          layers: layers_q,
+          run_words: geom_q.run_words
+      };
+    end
+  end
+
+endmodule
