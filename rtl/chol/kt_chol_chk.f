@@ -1,0 +1,2 @@
+rtl/chol/kt_chol_chk.sv
+rtl/chol/kt_chol_binds.sv
