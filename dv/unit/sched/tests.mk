@@ -1,0 +1,12 @@
+SCHED_RTL := rtl/pkg/kt_pkg.sv rtl/pkg/kt_ctx_if.sv rtl/pkg/kt_mat_if.sv \
+             -f rtl/common/kt_common.f -f rtl/common/kt_common_chk.f \
+             -f rtl/sched/kt_sched.f -f rtl/sched/kt_sched_chk.f
+
+UNIT_TESTS += sched
+
+.PHONY: test-sched
+
+test-sched:
+	$(VERILATOR) $(VERILATOR_FLAGS) --top-module tb_sched -Mdir $(BUILD_DIR)/sched \
+	    $(SCHED_RTL) dv/unit/sched/tb_sched.sv
+	$(BUILD_DIR)/sched/Vtb_sched $(VERILATOR_RUN)

@@ -1,0 +1,1 @@
+rtl/sched/kt_bp_sched.sv

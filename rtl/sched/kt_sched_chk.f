@@ -1,0 +1,2 @@
+rtl/sched/kt_bp_sched_chk.sv
+rtl/sched/kt_sched_binds.sv
