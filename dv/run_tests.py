@@ -2,19 +2,19 @@
 """Run named make test targets, print one line each and the closing count."""
 import argparse
 import pathlib
+import re
 import subprocess
 import sys
 import time
 
 
 def known_failing(path):
+    """Tests named in the known-issues list as lines "- Test ``name`` fails ..."."""
     names = {}
-    if path.exists():
-        for line in path.read_text().splitlines():
-            line = line.strip()
-            if line and not line.startswith("#"):
-                name, _, reason = line.partition(" ")
-                names[name] = reason.strip()
+    for line in path.read_text().splitlines():
+        match = re.match(r"- Test ``([\w-]+)`` fails", line.strip())
+        if match:
+            names[match.group(1)] = line.strip()
     return names
 
 
@@ -25,7 +25,7 @@ def main():
     args = parser.parse_args()
     log_dir = pathlib.Path(args.build) / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
-    known = known_failing(pathlib.Path(__file__).parent / "tests" / "known_failing.txt")
+    known = known_failing(pathlib.Path(__file__).resolve().parents[1] / "doc" / "known_issues.rst")
     passed, failed, unexpected = 0, 0, []
     for name in args.tests:
         start = time.time()

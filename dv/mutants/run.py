@@ -1,0 +1,88 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run the test named for it."""
+import argparse
+import concurrent.futures
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+COPIED = ["rtl", "dv", "tools", "Makefile"]
+BUILD_ERROR = re.compile(r"%Error: Exiting due to|error: |Error \d+ \(ignored\)|No rule to make target")
+
+
+def rows():
+    for line in TABLE.read_text().splitlines():
+        if line and not line.startswith("#"):
+            ident, path, number, kind, operator, test, old, new = line.split("\t")
+            yield {"id": ident, "path": path, "line": int(number), "kind": kind, "operator": operator,
+                   "test": test, "old": old, "new": new}
+
+
+def apply(tree, row):
+    path = tree / row["path"]
+    lines = path.read_text().splitlines(keepends=True)
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return False
+    index = min(matches, key=lambda candidate: abs(candidate + 1 - row["line"]))
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def run(row, work, timeout):
+    tree = work / row["id"]
+    shutil.rmtree(tree, ignore_errors=True)
+    tree.mkdir(parents=True)
+    for item in COPIED:
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, tree / item)
+        else:
+            shutil.copy2(source, tree / item)
+    if not apply(tree, row):
+        return row, "line gone", ""
+    try:
+        result = subprocess.run(["make", "-s", "BUILD_DIR=build", "JOBS=1", f"test-{row['test']}"], cwd=tree,
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row, "no verdict (wall-clock time-out)", ""
+    log = result.stdout + result.stderr
+    (work / f"{row['id']}.log").write_text(log)
+    if result.returncode == 0:
+        return row, "survived", log
+    if BUILD_ERROR.search(log) and "Assertion failed" not in log and "FAIL" not in log:
+        return row, "build error", log
+    return row, "killed", log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--work", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("ids", nargs="*")
+    args = parser.parse_args()
+    work = (ROOT / args.work).resolve()
+    work.mkdir(parents=True, exist_ok=True)
+    selected = [row for row in rows() if not args.ids or row["id"] in args.ids]
+    if not selected:
+        print("no mutant selected")
+        return 1
+    verdicts = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict, _ in pool.map(lambda row: run(row, work, args.timeout), selected):
+            verdicts[row["id"]] = verdict
+            print(f"{row['id']}  {verdict:34s} {row['test']:14s} {row['path']}:{row['line']}", flush=True)
+    killed = sum(verdict == "killed" for verdict in verdicts.values())
+    print(f"{killed} of {len(verdicts)} mutants killed")
+    return 0 if killed == len(verdicts) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
