@@ -1,0 +1,17 @@
+SME_UNIT_DIR := dv/unit/sme
+SME_SOURCES  := rtl/pkg/kt_pkg.sv rtl/pkg/kt_ctx_if.sv rtl/pkg/kt_mat_if.sv rtl/pkg/kt_re_if.sv \
+                rtl/pkg/kt_stat_if.sv -f rtl/common/kt_common.f -f rtl/common/kt_common_chk.f \
+                -f rtl/sme/kt_sme.f -f rtl/sme/kt_sme_chk.f
+
+UNIT_TESTS += sme
+
+.PHONY: test-sme
+
+# The second build maps the symbol buffer to the register-file macro models.
+test-sme:
+	$(VERILATOR) $(VERILATOR_FLAGS) --top-module tb_sme -Mdir $(BUILD_DIR)/sme \
+	    $(SME_SOURCES) $(SME_UNIT_DIR)/tb_sme.sv
+	$(BUILD_DIR)/sme/Vtb_sme $(VERILATOR_RUN)
+	$(VERILATOR) $(VERILATOR_FLAGS) --top-module tb_sme -Mdir $(BUILD_DIR)/sme_macros \
+	    +define+KT_RAM_MACROS -f dv/macros/macros.f $(SME_SOURCES) $(SME_UNIT_DIR)/tb_sme.sv
+	$(BUILD_DIR)/sme_macros/Vtb_sme $(VERILATOR_RUN)

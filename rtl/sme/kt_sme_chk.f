@@ -1,0 +1,2 @@
+rtl/sme/kt_sme_chk.sv
+rtl/sme/kt_sme_binds.sv

@@ -1,0 +1,197 @@
+// Assertions and cover points for kt_sme, attached by bind.
+module kt_sme_chk
+  import kt_pkg::*;
+#(
+    parameter  int RE_DEPTH     = 10,
+    parameter  int LANE_LATENCY = 6,
+    localparam int ReCountW     = $clog2(RE_DEPTH + 1),
+    localparam int Stages       = LANE_LATENCY + 1
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             mat_valid,
+    input logic                             mat_ready,
+    input logic                             mat_is_mf,
+    input logic        [      KtLayerW-1:0] mat_row,
+    input logic                             mat_last,
+    input logic                             write,
+    input logic        [        KtTagW-1:0] row_tag,
+    input logic        [         KtScW-1:0] row_sc,
+    input logic        [               4:0] row_layers,
+    input logic                             load_sel,
+    input logic        [               1:0] load_state,
+    input logic        [        KtTagW-1:0] load_tag,
+    input logic        [         KtScW-1:0] load_sc,
+    input logic                             re_valid,
+    input logic                             re_ready,
+    input logic        [        KtTagW-1:0] re_tag,
+    input logic        [         KtScW-1:0] re_sc,
+    input logic        [     KtSymbolW-1:0] re_symbol,
+    input logic                             re_job_last,
+    input kt_re_lane_t [KtLanesPerBeat-1:0] re_lane,
+    input logic                             stat_valid,
+    input logic                             stat_ready,
+    input kt_sc_stat_t                      stat_stat,
+    input logic        [      ReCountW-1:0] occupancy,
+    input logic                             push,
+    input logic                             re_fifo_ready,
+    input logic                             stat_push,
+    input logic                             stat_room,
+    input logic                             gain_valid,
+    input logic                             gain_sel,
+    input logic        [        Stages-1:0] pipe_valid,
+    input logic        [        Stages-1:0] pipe_sel,
+    input logic                             re_discard,
+    input logic                             stat_discard,
+    input logic        [        KtTags-1:0] busy_tag
+);
+
+  localparam logic [1:0] StateFree = 2'd0;
+  localparam logic [1:0] StateLoading = 2'd1;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ROW ORDER FROM THE SCHEDULER
+  // X rows 0 to U-1, then Y rows 0 to 11, last on Y row 11.
+  logic next_is_mf;
+  logic [KtLayerW-1:0] next_row;
+
+  always_ff @(posedge clk) begin
+    if (write) begin
+      if (mat_is_mf) begin
+        next_is_mf <= 1'b1;
+        next_row   <= mat_row + 1'b1;
+      end else if (5'(mat_row) + 5'd1 == row_layers) begin
+        next_is_mf <= 1'b1;
+        next_row   <= '0;
+      end else begin
+        next_is_mf <= 1'b0;
+        next_row   <= mat_row + 1'b1;
+      end
+    end
+  end
+
+  a_first_row :
+  assert property (write && load_state == StateFree |-> !mat_is_mf && mat_row == '0);
+
+  a_row_order :
+  assert property (write && load_state == StateLoading
+                   |-> mat_is_mf == next_is_mf && mat_row == next_row);
+
+  a_same_subcarrier :
+  assert property (write && load_state == StateLoading
+                   |-> row_tag == load_tag && row_sc == load_sc);
+
+  a_last_row :
+  assert property (write |-> mat_last == (mat_is_mf && mat_row == KtLayerW'(KtSymbols - 1)));
+
+  a_layers_range :
+  assert property (write |-> row_layers >= 5'd1 && row_layers <= 5'(KtMaxLayers));
+
+  a_matrix_row_range :
+  assert property (write && !mat_is_mf |-> 5'(mat_row) < row_layers);
+
+  // HANDSHAKES
+  a_control_known :
+  assert property (!$isunknown({mat_ready, re_valid, stat_valid, busy_tag}));
+
+  a_re_known :
+  assert property (re_valid |-> !$isunknown({re_tag, re_sc, re_symbol, re_job_last, re_lane}));
+
+  a_stat_known :
+  assert property (stat_valid |-> !$isunknown(stat_stat));
+
+  a_re_held :
+  assert property (re_valid && !re_ready |=> re_valid && $stable(
+      {re_tag, re_sc, re_symbol, re_job_last, re_lane}
+  ));
+
+  a_stat_held :
+  assert property (stat_valid && !stat_ready |=> stat_valid && $stable(stat_stat));
+
+  // CREDIT AND FIFOS
+  a_occupancy_range :
+  assert property (occupancy <= ReCountW'(RE_DEPTH));
+
+  a_push_has_room :
+  assert property (push |-> re_fifo_ready);
+
+  a_stat_has_room :
+  assert property (stat_push |-> stat_room);
+
+  // A beat in flight reads the per-layer values of its buffer, which must
+  // not change before it leaves the lanes.
+  a_no_gain_write_under_beat :
+  assert property (gain_valid |-> (pipe_valid & (gain_sel ? pipe_sel : ~pipe_sel)) == '0);
+
+  a_load_sel_known :
+  assert property (!$isunknown(load_sel));
+
+  // TOKENS
+  a_busy_on_beat :
+  assert property (re_valid |-> busy_tag[re_tag]);
+
+  a_busy_on_record :
+  assert property (stat_valid |-> busy_tag[stat_stat.tag]);
+
+  // BEAT CONTENT
+  a_job_last_symbol :
+  assert property (re_valid && re_job_last |-> re_symbol == KtSymbolW'(KtSymbols - 1));
+
+  a_symbol_range :
+  assert property (re_valid |-> re_symbol < KtSymbolW'(KtSymbols));
+
+  a_first_lane_valid :
+  assert property (re_valid |-> re_lane[0].valid);
+
+  for (genvar k = 0; k < KtLanesPerBeat; k++) begin : g_lane
+    a_lane_layer :
+    assert property (re_valid && re_lane[k].valid |-> re_lane[k].layer[1:0] == 2'(k));
+
+    a_lane_mu_range :
+    assert property (re_valid && re_lane[k].valid |-> re_lane[k].mu <= KtMuW'(1 << 16));
+
+    if (k > 0) begin : g_after_first
+      a_lanes_contiguous :
+      assert property (re_valid && re_lane[k].valid |-> re_lane[k-1].valid);
+    end
+  end
+
+  a_fault_reserved_zero :
+  assert property (stat_valid |-> stat_stat.fault[KtFaultW-1:KtFaultPromoted+1] == '0);
+
+  a_clipped_range :
+  assert property (stat_valid |-> stat_stat.clipped_res <= 4'(KtSymbols));
+
+  // COVERAGE
+  c_beat_backpressure :
+  cover property (re_valid && !re_ready);
+
+  c_record_backpressure :
+  cover property (stat_valid && !stat_ready);
+
+  c_credit_full :
+  cover property (occupancy == ReCountW'(RE_DEPTH));
+
+  c_input_stalled :
+  cover property (mat_valid && !mat_ready);
+
+  c_beat_discarded :
+  cover property (re_discard);
+
+  c_record_discarded :
+  cover property (stat_discard);
+
+  c_loaded_record :
+  cover property (stat_valid && stat_stat.fault[KtFaultLoaded]);
+
+  c_failed_record :
+  cover property (stat_valid && stat_stat.fault[KtFaultFailed]);
+
+  c_sixteen_layers :
+  cover property (re_valid && re_lane[3].valid && re_lane[3].layer == 4'd15);
+
+endmodule

@@ -1,0 +1,451 @@
+// Per-layer gain, SINR, LLR scale and symbol shift, one layer per cycle.
+module kt_sme_gain
+  import kt_pkg::*;
+#(
+    localparam int XShiftW = 7
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          in_valid,
+    input  logic                          in_sel,
+    input  logic        [   KtLayerW-1:0] in_layer,
+    input  logic signed [    KtMantW-1:0] in_diag,        // real part of X_ii
+    input  logic        [   KtNoiseW-1:0] in_noise,       // n'_i
+    input  logic signed [   KtShiftW-1:0] in_noise_exp,   // ne_i
+    input  logic                          in_loaded,
+    input  logic                          in_failed,
+    input  logic signed [   KtShiftW-1:0] in_inv_exp,     // xe
+    input  logic        [KtLayerExpW-1:0] in_layer_exp,   // e_i
+    input  logic        [  KtBfpExpW-1:0] in_exp_h,
+    input  logic        [  KtBfpExpW-1:0] in_exp_y,
+    input  logic signed [   KtShiftW-1:0] in_mf_exp,      // F
+    input  kt_mod_e                       in_modulation,
+    input  logic        [           15:0] in_llr_scale,
+    output logic                          out_valid,
+    output logic                          out_sel,
+    output logic        [   KtLayerW-1:0] out_layer,
+    output logic        [      KtMuW-1:0] out_mu,
+    output logic        [   KtScaleW-1:0] out_scale,
+    output logic signed [   KtShiftW-1:0] out_shift,
+    output logic        [     KtRhoW-1:0] out_rho,
+    output logic signed [    XShiftW-1:0] out_x_shift
+);
+
+  localparam int NoiseTermW = KtNoiseW + 1;  // t_i, saturating
+  localparam int NoiseRoundW = NoiseTermW + 1;
+  localparam int ProductW = NoiseTermW + KtMantW - 1;  // p_i
+  localparam int WeightW = 33;  // W_m s
+  localparam int WeightLowW = 17;
+  localparam int RecipW = 18;
+  localparam int ScaleProdW = RecipW + WeightW;  // C
+  localparam int GainExpW = 10;  // ge
+  localparam int ExpSumW = GainExpW;
+  localparam int EmptyGainExp = 32;  // ge when no noise is left
+  localparam int SumW = 11;
+  localparam int XShiftMin = -16;  // saturates any non-zero sum
+  localparam int XShiftMax = 42;  // rounds any sum to zero
+  localparam int RecipLatency = KtRecipLatency;
+  localparam int ProductLzW = $clog2(ProductW + 1);
+  localparam int ScaleLzW = $clog2(ScaleProdW + 1);
+
+  // round(2^18 / K^2) per modulation
+  localparam logic [17:0] Weight[4] = '{18'd131072, 18'd26214, 18'd6242, 18'd1542};
+
+  // Shifts left by amount or right by -amount. Each count is clamped where
+  // the result already saturates or vanishes.
+  localparam int ShiftW = 64;
+
+  function automatic logic [ShiftW-1:0] shift_clamped(logic [ShiftW-1:0] value, int amount,
+                                                      int left_max, int right_max);
+    if (amount >= 0) begin
+      return value << ((amount > left_max) ? left_max : amount);
+    end
+    return value >> ((-amount > right_max) ? right_max : -amount);
+  endfunction
+
+  // STAGE 0 OPERANDS
+  // The noise term is n'_i with exponent ne_i, or on a loaded subcarrier
+  // rnd(n'_i, -(ne_i + 17)) + D in Q.17. The shift goes one place further
+  // left, so that adding one and halving rounds half up. The term saturates
+  // at 18 bits, which n'_i 2^ne_i < 1 never reaches.
+  localparam int NoiseWideW = NoiseRoundW + KtNoiseW;
+  localparam int NoiseRoundMax = (1 << NoiseRoundW) - 1;
+  localparam int NoiseTermMax = (1 << NoiseTermW) - 1;
+
+  logic v0;
+  logic sel0;
+  logic [KtLayerW-1:0] layer0;
+  logic [KtMantW-2:0] diag0;
+  logic [NoiseTermW-1:0] noise0;
+  logic signed [KtShiftW-1:0] noise_exp0;
+  logic signed [KtShiftW-1:0] xe0;
+  logic failed0;
+  logic signed [XShiftW-1:0] x_shift0;
+  kt_mod_e modulation0;
+  logic [15:0] llr_scale0;
+  logic signed [SumW-1:0] x_shift_sum;
+  logic signed [KtShiftW:0] noise_amount;
+  logic [NoiseWideW-1:0] noise_wide;
+  logic [NoiseRoundW-1:0] noise_shifted;
+  logic [NoiseRoundW:0] noise_loaded;
+
+  // e_i + ey - eH - xe - F - 12
+  assign x_shift_sum = SumW'(in_layer_exp) + SumW'(in_exp_y) - SumW'(in_exp_h) - SumW'(in_inv_exp)
+      - SumW'(in_mf_exp) - SumW'(12);
+
+  assign noise_amount = (KtShiftW + 1)'(in_noise_exp) + (KtShiftW + 1)'(18);
+  assign noise_wide = NoiseWideW'(shift_clamped(
+      ShiftW'(in_noise), int'(noise_amount), NoiseRoundW, KtNoiseW
+  ));
+  assign noise_shifted = (noise_wide > NoiseWideW'(NoiseRoundMax)) ? '1 : NoiseRoundW'(noise_wide);
+  // (r + 1) / 2 + D as (r + 1 + 2 D) / 2
+  assign noise_loaded = (({1'b0, noise_shifted} + (NoiseRoundW + 1)'(1 + 2 * KtLoading)) >> 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      v0 <= 1'b0;
+    end else begin
+      v0 <= in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sel0   <= in_sel;
+    layer0 <= in_layer;
+    diag0  <= in_diag[KtMantW-1] ? '0 : in_diag[KtMantW-2:0];
+    if (!in_loaded) begin
+      noise0 <= NoiseTermW'(in_noise);
+      noise_exp0 <= in_noise_exp;
+    end else begin
+      noise0 <= (noise_loaded > (NoiseRoundW + 1)'(NoiseTermMax)) ? '1 : NoiseTermW'(noise_loaded);
+      noise_exp0 <= -KtShiftW'(17);
+    end
+    xe0 <= in_inv_exp;
+    failed0 <= in_failed;
+    if (x_shift_sum < SumW'(XShiftMin)) begin
+      x_shift0 <= XShiftW'(XShiftMin);
+    end else if (x_shift_sum > SumW'(XShiftMax)) begin
+      x_shift0 <= XShiftW'(XShiftMax);
+    end else begin
+      x_shift0 <= XShiftW'(x_shift_sum);
+    end
+    modulation0 <= in_modulation;
+    llr_scale0  <= in_llr_scale;
+  end
+
+  // STAGE 1 PRODUCTS
+  // nu16 = min(rnd(p, -(te + xe + 16)), 2^16) shifts p left by te + xe + 17
+  // before the rounding, and ge = -17 - q - te - xe with q = 35 - zeros(p).
+  logic v1;
+  logic sel1;
+  logic [KtLayerW-1:0] layer1;
+  logic [ProductW-1:0] p1;
+  logic [WeightW-1:0] weight1;
+  logic signed [ExpSumW-1:0] nu_amount1;
+  logic signed [ExpSumW-1:0] gain_base1;
+  logic failed1;
+  logic signed [XShiftW-1:0] x_shift1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      v1 <= 1'b0;
+    end else begin
+      v1 <= v0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sel1 <= sel0;
+    layer1 <= layer0;
+    p1 <= ProductW'(noise0) * ProductW'(diag0);
+    weight1 <= WeightW'(Weight[modulation0]) * WeightW'(llr_scale0);
+    nu_amount1 <= ExpSumW'(noise_exp0) + ExpSumW'(xe0) + ExpSumW'(17);
+    gain_base1 <= -ExpSumW'(17 + ProductW) - ExpSumW'(noise_exp0) - ExpSumW'(xe0);
+    failed1 <= failed0;
+    x_shift1 <= x_shift0;
+  end
+
+  // STAGE 2 NORMALIZATION COUNT AND NOISE FRACTION
+  // Anything at or above 2^17 before the rounding ends at the clamp.
+  localparam int NuRoundW = KtMuW + 1;
+
+  logic v2;
+  logic sel2;
+  logic [KtLayerW-1:0] layer2;
+  logic [ProductW-1:0] p2;
+  logic [ProductLzW-1:0] p_zeros;
+  logic [ProductLzW-1:0] p_zeros2;
+  logic [NuRoundW-1:0] nu_shifted2;
+  logic [WeightW-1:0] weight2;
+  logic signed [ExpSumW-1:0] gain_base2;
+  logic failed2;
+  logic signed [XShiftW-1:0] x_shift2;
+  logic [ProductW+NuRoundW-1:0] nu_wide;
+
+  kt_lzc #(
+      .WIDTH(ProductW)
+  ) u_p_lzc (
+      .in_data(p1),
+      .count  (p_zeros)
+  );
+
+  assign nu_wide = (ProductW + NuRoundW)'(shift_clamped(
+      ShiftW'(p1), int'(nu_amount1), NuRoundW, ProductW
+  ));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      v2 <= 1'b0;
+    end else begin
+      v2 <= v1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sel2 <= sel1;
+    layer2 <= layer1;
+    p2 <= p1;
+    p_zeros2 <= p_zeros;
+    nu_shifted2 <= (nu_wide > (ProductW + NuRoundW)'(1 << KtMuW)) ? NuRoundW'(1 << KtMuW)
+                                                                : NuRoundW'(nu_wide);
+    weight2 <= weight1;
+    gain_base2 <= gain_base1;
+    failed2 <= failed1;
+    x_shift2 <= x_shift1;
+  end
+
+  // STAGE 3 RECIPROCAL OPERAND
+  // A zero p_i skips the reciprocal. A failed subcarrier then gets g, ge and
+  // mu16 of zero, any other one g = 2^17, ge = 32 and mu16 = 2^16.
+  typedef struct packed {
+    logic                       sel;
+    logic [KtLayerW-1:0]        layer;
+    logic [KtMuW-1:0]           mu;
+    logic signed [GainExpW-1:0] gain_exp;
+    logic [WeightW-1:0]         weight;
+    logic signed [XShiftW-1:0]  x_shift;
+    logic                       p_zero;
+    logic                       failed;
+  } carry_t;
+
+  logic v3;
+  logic [RecipW-1:0] normalized3;
+  carry_t carry3;
+  logic p_zero;
+  logic [KtMuW-1:0] nu16;
+  // the bits below the reciprocal operand are dropped by design
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ProductW-1:0] p_aligned;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign p_zero = p_zeros2 == ProductLzW'(ProductW);
+  assign nu16 = KtMuW'((nu_shifted2 + NuRoundW'(1)) >> 1);
+  assign p_aligned = p2 << p_zeros2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      v3 <= 1'b0;
+    end else begin
+      v3 <= v2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    normalized3 <= p_aligned[ProductW-1-:RecipW];
+    carry3.sel <= sel2;
+    carry3.layer <= layer2;
+    carry3.mu <= (p_zero && failed2) ? '0 : KtMuW'(1 << 16) - nu16;
+    if (p_zero) begin
+      carry3.gain_exp <= failed2 ? '0 : GainExpW'(EmptyGainExp);
+    end else begin
+      carry3.gain_exp <= GainExpW'(gain_base2) + GainExpW'(p_zeros2);
+    end
+    carry3.weight  <= weight2;
+    carry3.x_shift <= x_shift2;
+    carry3.p_zero  <= p_zero;
+    carry3.failed  <= failed2;
+  end
+
+  // STAGES 4 TO 8 RECIPROCAL
+  logic [RecipLatency-1:0] v_recip;
+  logic recip_valid;
+  logic [RecipW-1:0] recip;
+  carry_t carry8;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      v_recip <= '0;
+    end else begin
+      v_recip <= {v_recip[RecipLatency-2:0], v3};
+    end
+  end
+
+  kt_recip #(
+      .TAG_WIDTH($bits(carry_t))
+  ) u_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .en       (1'b1),
+      .in_valid (v3 && !carry3.p_zero),
+      .in_tag   (carry3),
+      .in_data  (normalized3),
+      .out_valid(recip_valid),
+      .out_tag  (carry8),
+      .out_data (recip)
+  );
+
+  // STAGE 9 SCALE PRODUCTS AND SINR SHIFT
+  // rho = usat(rnd(g, -ge - 4) - 16, 20), shifted by one less than the
+  // rounding shift. The clamp at 22 bits keeps every saturating case
+  // saturating.
+  localparam int RhoRoundW = KtRhoW + 2;
+  localparam int RhoLeftMax = RhoRoundW;
+  localparam int RhoWideW = RecipW + RhoRoundW;
+
+  logic v9;
+  logic [RecipW-1:0] gain;
+  logic [RecipW+WeightLowW-1:0] scale_low9;
+  logic [RecipW+WeightW-WeightLowW-1:0] scale_high9;
+  logic [RhoRoundW-1:0] rho_shifted9;
+  logic signed [GainExpW-1:0] gain_exp9;
+  logic sel9;
+  logic [KtLayerW-1:0] layer9;
+  logic [KtMuW-1:0] mu9;
+  logic signed [XShiftW-1:0] x_shift9;
+  logic signed [GainExpW:0] rho_amount;
+  logic [RhoWideW-1:0] rho_wide;
+
+  assign gain = !carry8.p_zero ? recip : carry8.failed ? '0 : RecipW'(1 << 17);
+  assign rho_amount = -(GainExpW + 1)'(carry8.gain_exp) - (GainExpW + 1)'(5);
+
+  assign rho_wide = RhoWideW'(shift_clamped(ShiftW'(gain), -int'(rho_amount), RhoLeftMax, RecipW));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      v9 <= 1'b0;
+    end else begin
+      v9 <= v_recip[RecipLatency-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scale_low9 <= (RecipW + WeightLowW)'(gain)
+        * (RecipW + WeightLowW)'(carry8.weight[WeightLowW-1:0]);
+    scale_high9 <= (RecipW + WeightW - WeightLowW)'(gain)
+        * (RecipW + WeightW - WeightLowW)'(carry8.weight[WeightW-1:WeightLowW]);
+    rho_shifted9 <= (rho_wide > RhoWideW'((1 << RhoRoundW) - 1)) ? '1 : RhoRoundW'(rho_wide);
+    gain_exp9 <= carry8.gain_exp;
+    sel9 <= carry8.sel;
+    layer9 <= carry8.layer;
+    mu9 <= carry8.mu;
+    x_shift9 <= carry8.x_shift;
+  end
+
+  // STAGE 10 SCALE SUM AND SINR
+  logic v10;
+  logic [ScaleProdW-1:0] scale10;
+  logic [KtRhoW-1:0] rho10;
+  logic signed [GainExpW-1:0] gain_exp10;
+  logic sel10;
+  logic [KtLayerW-1:0] layer10;
+  logic [KtMuW-1:0] mu10;
+  logic signed [XShiftW-1:0] x_shift10;
+  logic [RhoRoundW-1:0] rho_rounded;
+
+  assign rho_rounded = RhoRoundW'(({1'b0, rho_shifted9} + (RhoRoundW + 1)'(1)) >> 1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      v10 <= 1'b0;
+    end else begin
+      v10 <= v9;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scale10 <= (ScaleProdW'(scale_high9) << WeightLowW) + ScaleProdW'(scale_low9);
+    if (rho_rounded < RhoRoundW'(16)) begin
+      rho10 <= '0;
+    end else if (rho_rounded - RhoRoundW'(16) > RhoRoundW'((1 << KtRhoW) - 1)) begin
+      rho10 <= '1;
+    end else begin
+      rho10 <= KtRhoW'(rho_rounded - RhoRoundW'(16));
+    end
+    gain_exp10 <= gain_exp9;
+    sel10 <= sel9;
+    layer10 <= layer9;
+    mu10 <= mu9;
+    x_shift10 <= x_shift9;
+  end
+
+  // STAGE 11 SCALE NORMALIZATION COUNT
+  logic v11;
+  logic [ScaleProdW-1:0] scale11;
+  logic [ScaleLzW-1:0] scale_zeros;
+  logic [ScaleLzW-1:0] scale_zeros11;
+  logic [KtRhoW-1:0] rho11;
+  logic signed [GainExpW-1:0] gain_exp11;
+  logic sel11;
+  logic [KtLayerW-1:0] layer11;
+  logic [KtMuW-1:0] mu11;
+  logic signed [XShiftW-1:0] x_shift11;
+
+  kt_lzc #(
+      .WIDTH(ScaleProdW)
+  ) u_scale_lzc (
+      .in_data(scale10),
+      .count  (scale_zeros)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      v11 <= 1'b0;
+    end else begin
+      v11 <= v10;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scale11 <= scale10;
+    scale_zeros11 <= scale_zeros;
+    rho11 <= rho10;
+    gain_exp11 <= gain_exp10;
+    sel11 <= sel10;
+    layer11 <= layer10;
+    mu11 <= mu10;
+    x_shift11 <= x_shift10;
+  end
+
+  // OUTPUT MANTISSA AND SHIFT
+  // cm keeps the top 16 bits of C, and csh = 54 - t - ge is clamped to the
+  // field. The clamp changes no LLR, because a shift above 55 rounds every
+  // product to zero and one below -7 saturates every non-zero product.
+  localparam int ScaleBitsW = ScaleLzW + 1;
+
+  // cm is the top of the aligned product, the rest is truncated by design
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ScaleProdW-1:0] scale_aligned;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [ScaleBitsW-1:0] truncated;
+  logic signed [GainExpW+1:0] shift_sum;
+
+  assign scale_aligned = scale11 << scale_zeros11;
+  assign truncated = (scale_zeros11 < ScaleLzW'(ScaleProdW - KtScaleW))
+      ? ScaleBitsW'(ScaleProdW - KtScaleW) - ScaleBitsW'(scale_zeros11) : '0;
+  assign shift_sum = (GainExpW + 2)'(54) - (GainExpW + 2)'(truncated) - (GainExpW + 2)'(gain_exp11);
+
+  assign out_valid = v11;
+  assign out_sel = sel11;
+  assign out_layer = layer11;
+  assign out_mu = mu11;
+  assign out_scale = (truncated != '0) ? scale_aligned[ScaleProdW-1-:KtScaleW]
+                                       : scale11[KtScaleW-1:0];
+  assign out_shift = (shift_sum > (GainExpW + 2)'(127)) ? 8'sd127
+                   : (shift_sum < -(GainExpW + 2)'(128)) ? -8'sd128 : KtShiftW'(shift_sum);
+  assign out_rho = rho11;
+  assign out_x_shift = x_shift11;
+
+  logic unused_recip_valid;
+  assign unused_recip_valid = recip_valid;
+
+endmodule
