@@ -179,3 +179,16 @@ Both are a 128-entry table and one Newton step. All shifts are of non-negative i
 - ``y0 = TRC[x mod 2^17 >> 10]`` with ``TRC[i] = min(2^18 - 1, floor(2^18 / (1 + (i + 0.5) / 128) + 0.5))``
 - ``w = (x y0) >> 17``, ``u = max(2^19 - w, 0)``
 - result ``min((y0 u) >> 18, 2^18 - 1)``
+
+Adaptive and approximate modes
+------------------------------
+
+These modes are specified here and not yet built, so their descriptors complete with ``UNSUPPORTED``.
+
+The adaptive step of a non-base subcarrier w takes the inverse X'_c that its base point c holds, whether exact, loaded or zero. Because c and w have their own layer exponents, the base inverse is first brought to the exponents of w as ``D X'_c D`` with ``D = diag(2^(e_w,i - e_c,i))``. With ``R' = I - D X'_c D A'_w`` the true residual is ``R = E_w R' E_w^-1``, so the test norm weights every entry by the exponents of w:
+
+``||R||_F^2 = sum over i, j of |R'_ij|^2 2^(2 (e_j - e_i))``
+
+The step passes when ``||R||_F^2 < 1`` and ``(||R||_F^2)^(K+1) <= tau^2``, with K = 1 in adaptive mode and the job's Neumann terms in approximate mode. A step that fails is dropped and the subcarrier is promoted to its own Cholesky inverse. Its fault entry then has ``PROMOTED``.
+
+A passing step has the relative error bound ``b = (||R||_F^2)^((K+1)/2)`` of Lemma 4 of the FADE paper. That error counts as noise in the gain, so ``nu_i`` of such a subcarrier is the value of ``Gain and SINR`` plus b^2.

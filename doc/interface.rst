@@ -331,6 +331,8 @@ Every complex value in memory is 32 bits: I in bits 15:0 and Q in bits 31:16, tw
 
 For each RB the block reads one channel burst run per layer (12 B 4 bytes) and one sample burst run per data symbol (12 B 4 bytes). Runs are split into bursts at 4 KB boundaries. Bit j of an LLR follows the bit order of 3GPP TS 38.211 sec. 5.1 for the layer's modulation, so bit 0 is the first bit mapped onto the symbol. A positive LLR favours the bit value 0. An erased LLR is zero.
 
+The precoder export, when built, writes per RB the weights ``conj(H A^-1)`` of subcarrier 6 of the RB, so that they apply to the downlink channel H^T under TDD reciprocity.
+
 Every byte of the LLR buffers (U layers, 144 N Qm_l bytes each) and of the fault map (48 N bytes) is written exactly once per job that completes with ``OK`` or ``WRITE_ERROR``. A job that ends with any other code may have written any part of them.
 
 Fault entry
@@ -447,6 +449,7 @@ Ordering
 - Every write of job n is issued before any write of job n+1.
 - The status record of a job is issued after every other write of the job has its write response, and status records are written in ring order. Exactly one status record is written per descriptor, except for a failed descriptor fetch as stated above.
 - Within a job, the LLRs of one layer and symbol are written in subcarrier order. The order of writes across layers and symbols, and between LLRs and the fault map, is free.
+- When DFT-s-OFDM layers are built, no subcarrier of job n+1 retires from the job's last retired subcarrier until the last LLR of job n's transform pass has entered the packer, and the transform pass reads scratch only after every scratch write of the job has its write response.
 - Two jobs whose output buffers overlap leave the overlapping bytes in an unspecified state, because writes of different IDs may complete in any order.
 
 Requests that meet

@@ -1,0 +1,92 @@
+Design review
+=============
+
+The plan was reviewed twice before design work by readers who had only the requirements and the plan. Each finding below is a case that they worked through and showed to fail. The table keeps the case, its severity, what the design does about it, and the test or run that covers it. A finding whose test does not exist yet says so.
+
+Plan review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - A DFT-s-OFDM job on 270 RBs followed by a full CP job deadlocks, because the next job's LLRs fill the gather banks and the demapper while the transform pass waits behind them.
+     - high
+     - The scheduler retires no RE of the next job while a transform pass runs, tile reads go only into reserved space, and scratch reads have priority on the sample port. Stated in the specification. The IDFT is not built, so the case cannot arise yet.
+     - Not written: needs the IDFT.
+   * - A transform pass reads scratch rows whose writes are still in flight.
+     - high
+     - The transform pass starts only after every scratch write of the job has its write response.
+     - Not written: needs the IDFT.
+   * - Averaging SINR over a half-faded DFT-s-OFDM allocation reports 17 times too much confidence.
+     - high
+     - Only mu is averaged, and rho is formed once from the average.
+     - Not written: needs the IDFT.
+   * - One exponent per matrix leaves the strong layers 4 bits at a 40 dB spread, with -17 dB error and a reported 57 dB SINR.
+     - high
+     - Per-layer power-of-two scaling inside the 40-bit accumulators (A' = E A E), folded back into x, mu and the LLR scale.
+     - ``top_corners`` (40 dB spread, exact mode). Adaptive mode not built.
+   * - Steps from a LOADED or FAILED base pass unflagged, because R was formed from A_w - A_c.
+     - high
+     - R is formed as I - X_c A_w from the inverse the base actually holds, so a singular or zero base fails the test.
+     - Adaptive mode not built. The N0 = 0 identical-users case runs in exact mode in ``top_corners`` and ``chol``.
+   * - A clipped channel value on a strong layer flags only that layer, and the weak layer keeps a wrong filter and 48 dB reported SINR.
+     - medium
+     - A clipped channel value flags and erases every layer at that subcarrier.
+     - ``sme`` (flag and erasure rules), ``top_corners`` (clipped channel under a 40 dB spread).
+   * - The residual test squared the Lemma 4 bound in approximate mode, and the invariant scaled by the equalized vector instead of the exact one.
+     - medium
+     - One test in both modes, ``(||R||_F^2)^(K+1) <= tau^2`` and ``||R||_F^2 < 1``, and the invariant in the specification uses the exact vector.
+     - Not written: adaptive and approximate modes not built.
+   * - 16-layer sizing: window slots, channel buffer, Cholesky engine and gather were sized for 8 layers.
+     - high
+     - Window of 32 slots at 16 layers, channel buffer for a 16-layer tile, Cholesky engine sized for 16x16, G chosen per job.
+     - ``sched`` (full window at 16 layers), ``chol_rate`` (fails: 93.2 cycles per 16x16 against 82), ``top_random`` (U up to 16).
+   * - Full-carrier DFT-s-OFDM layers cannot meet 150,000 cycles.
+     - high
+     - Target 1 is measured on CP-OFDM layers, and DFT-s-OFDM jobs are reported separately.
+     - Not written: needs the IDFT.
+   * - At 3% delay spread most subcarriers are promoted, far past a 9,000-cycle Cholesky budget.
+     - medium
+     - The Cholesky engine sustains the Gram array's rate, so full promotion runs at exact-mode speed.
+     - ``chol_rate`` measures the engine rate. The adaptive accuracy run is not written.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix or reason for none
+     - Test or run
+   * - Two layers 36 dB apart: the residual of the layer-scaled matrices passes while the true residual is 41, and the weak layer's LLRs are confident and wrong.
+     - high
+     - The specification weights each squared residual entry by the layer exponents of the subcarrier before the norm (``doc/arithmetic.rst``, adaptive step).
+     - Not written: adaptive mode not built.
+   * - The exported precoder lacks the conjugate that TDD reciprocity needs, so one user receives nothing.
+     - high
+     - The specification exports conj(H A^-1) and states that the weights apply to the downlink channel H^T.
+     - Not written: precoder export not built.
+   * - The next job fills both gather banks before a DFT-s-OFDM job's transform pass starts.
+     - high
+     - The specification blocks retirement of the next job from the DFT-s-OFDM job's last retired subcarrier until its last transform-pass LLR has entered the packer.
+     - Not written: needs the IDFT.
+   * - The SINR of a Neumann-approximated inverse is wrong by a factor of 900, or negative.
+     - high
+     - The noise fraction 1 - mu is formed directly as (N0/Es + loading) X_ii for every inverse, with the noise term kept at its own exponent. The Neumann error term is stated for adaptive mode.
+     - ``sme`` and ``model_selftest`` (exact inverses). Adaptive mode not built.
+   * - An aborted job's tag is reused while its results are still in the Cholesky engine.
+     - high
+     - Every unit reports the tags it holds. The status of an aborted job waits until no unit holds its tag, and the context is freed only after the status write completes.
+     - ``sched`` (abort with engine responses due), ``top_errors`` (abort with a full context table).
+   * - A lost write response or 16 lost read responses hang the block without an interrupt.
+     - high
+     - AW, W and B waits are timed out like reads. A port whose IDs are all held by timed-out bursts raises a fatal entry and halts.
+     - ``dma_wr`` (B timeout), ``top_errors`` (read timeout with a late response).
