@@ -27,16 +27,20 @@ test:
 	python3 dv/run_tests.py --build $(BUILD_DIR) $(UNIT_TESTS) $(TOP_TESTS)
 
 # LINT
-# Waivers are in rtl/lint.vlt, each with its reason.
+# Verilator waivers are in rtl/lint.vlt, each with its reason. Two slang warnings are off:
+# useless-cast, because width casts are written out at each arithmetic step to show the widths,
+# and case-redundant-default, because every case keeps a default arm so that no latch can form.
+SLANG_FLAGS := -Werror -Wextra -Wno-useless-cast -Wno-case-redundant-default --quiet
+
 lint: lint-default lint-min
 
 lint-default:
-	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_F) --top-module kt_mud
-	slang --top kt_mud -f $(RTL_F) -Weverything -Wno-unused-but-set-variable --quiet
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_F) -f $(CHK_F) --top-module kt_mud
+	slang --top kt_mud -f $(RTL_F) -f $(CHK_F) $(SLANG_FLAGS)
 
 lint-min:
-	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_MIN_F) --top-module kt_mud
-	slang --top kt_mud -f $(RTL_MIN_F) -Weverything --quiet
+	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_MIN_F) -f $(CHK_F) --top-module kt_mud
+	slang --top kt_mud -f $(RTL_MIN_F) -f $(CHK_F) $(SLANG_FLAGS)
 
 check-tools: tools-check
 	@for tool in $(VERILATOR) slang python3 g++; do command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done

@@ -116,7 +116,7 @@ module kt_job_queue
 
   assign desc_rd.req_valid = (fetch_state_q == FetchIssue);
   assign desc_rd.req_addr = {
-    regs.ring_base[KtAddrW-1:8] + {{(KtAddrW - 8 - KtRingIdxW) {1'b0}}, fetch_idx_q}, 8'h00
+    regs.ring_base + {{(KtAddrW - 8 - KtRingIdxW) {1'b0}}, fetch_idx_q}, 8'h00
   };
   assign desc_rd.req_beats = KtBeatsW'(DescBeats);
   assign desc_rd.req_route = '{

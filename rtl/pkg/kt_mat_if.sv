@@ -5,14 +5,14 @@ interface kt_mat_if #(
 );
   import kt_pkg::*;
 
-  logic                          valid;
-  logic                          ready;
-  InfoT                          info;  // stable over the subcarrier
-  logic [5:0]                    slot;  // window slot, where the link uses one
-  logic                          is_mf;  // row of Y (symbol index in row)
-  logic [KtLayerW-1:0]           row;
-  logic                          last;  // last row of the subcarrier
-  kt_cm18_t [KtMaxLayers-1:0]    data;
+  logic                       valid;
+  logic                       ready;
+  InfoT                       info;  // stable over the subcarrier
+  logic     [            5:0] slot;  // window slot, where the link uses one
+  logic                       is_mf;  // row of Y (symbol index in row)
+  logic     [   KtLayerW-1:0] row;
+  logic                       last;  // last row of the subcarrier
+  kt_cm18_t [KtMaxLayers-1:0] data;
 
   modport src(output valid, info, slot, is_mf, row, last, data, input ready);
   modport dst(input valid, info, slot, is_mf, row, last, data, output ready);

@@ -4,7 +4,6 @@ package kt_pkg;
   // SIZES
   localparam int KtTags = 4;
   localparam int KtTagW = 2;
-  localparam int KtMaxAntennas = 64;
   localparam int KtMaxLayers = 16;
   localparam int KtLayerW = 4;  // layer index
   localparam int KtSymbols = 12;
@@ -39,7 +38,6 @@ package kt_pkg;
   localparam int KtLlrW = 8;
   localparam int KtRhoW = 20;  // SINR in Q16.4
   localparam int KtFaultW = 32;
-  localparam int KtDescBytes = 256;
   localparam int KtStatusBytes = 128;
   localparam int KtLanesPerBeat = 4;  // layer-REs per demapper beat
   localparam int KtMaxQm = 8;
@@ -108,7 +106,6 @@ package kt_pkg;
   // arithmetic constants
   localparam int KtPivotMin = 32;  // 2^-12 in Q.17
   localparam int KtLoading = 512;  // 2^-8 in Q.17
-  localparam int KtRsqrtLatency = 6;
   localparam int KtRecipLatency = 5;
 
   // COMPLEX VALUES

@@ -5,7 +5,7 @@ interface kt_tile_if;
   logic              valid;
   logic              ready;
   logic [KtTagW-1:0] tag;
-  logic [KtRbW-1:0]  tile;  // RB index within the job
+  logic [ KtRbW-1:0] tile;  // RB index within the job
   logic              last;  // last tile of the job
 
   modport src(output valid, tag, tile, last, input ready);

@@ -232,7 +232,7 @@ module kt_regs
 
   assign regs.enable = enable_q;
   assign regs.halt_clear = do_write && (addr == AddrCtrl) && apb_pstrb[0] && apb_pwdata[1];
-  assign regs.ring_base = {ring_hi_q, ring_lo_q, 8'h00};
+  assign regs.ring_base = {ring_hi_q, ring_lo_q};
   assign regs.ring_size = ring_size_q;
   assign regs.prod_idx = prod_idx_q;
   assign regs.timeout = timeout_q;
