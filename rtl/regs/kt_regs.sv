@@ -137,7 +137,8 @@ module kt_regs
 
   // bits outside the fields are dropped on write
   logic unused_merge;
-  assign unused_merge = ^{ring_lo_next[7:0], ring_hi_next[31:8], irq_enable_next[31:IrqBits]};
+  assign unused_merge = ^{ring_lo_next[7:0], ring_hi_next[31:8], irq_enable_next[31:IrqBits], ring_size_next[31:13],
+      prod_next[31:KtRingIdxW], timeout_next[31:KtTimeoutW]};
   assign log_empty = (log_count_q == '0);
   assign log_head = log_empty ? '0 : log_mem[log_head_q];
 
@@ -149,11 +150,9 @@ module kt_regs
       AddrCtrl, AddrIrqStatus, AddrIrqEnable, AddrErrlogPop: write_ok = 1'b1;
       AddrRingBaseLo, AddrRingBaseHi: write_ok = ring_writable;
       AddrRingSize:
-      write_ok = ring_writable && (ring_size_next[12:0] >= RingSizeMin) &&
-          (ring_size_next[12:0] <= RingSizeMax) && (ring_size_next[31:13] == '0);
-      AddrProdIdx: write_ok = (prod_next[31:KtRingIdxW] == '0) && (prod_next[12:0] < ring_size_q);
-      AddrTimeout:
-      write_ok = (timeout_next[31:KtTimeoutW] == '0) && (timeout_next[KtTimeoutW-1:0] != '0);
+      write_ok = ring_writable && (ring_size_next[12:0] >= RingSizeMin) && (ring_size_next[12:0] <= RingSizeMax);
+      AddrProdIdx: write_ok = ({1'b0, prod_next[KtRingIdxW-1:0]} < ring_size_q);
+      AddrTimeout: write_ok = (timeout_next[KtTimeoutW-1:0] != '0);
       default: write_ok = 1'b0;
     endcase
   end
