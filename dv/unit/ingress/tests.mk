@@ -1,0 +1,16 @@
+INGRESS_UNIT_DIR := dv/unit/ingress
+INGRESS_SOURCES  := rtl/pkg/kt_pkg.sv rtl/pkg/kt_ctx_if.sv rtl/pkg/kt_tile_if.sv rtl/pkg/kt_rd_if.sv \
+                    rtl/pkg/kt_sc_if.sv rtl/pkg/kt_err_if.sv \
+                    -f rtl/common/kt_common.f -f rtl/common/kt_common_chk.f \
+                    -f rtl/ingress/kt_ingress.f -f rtl/ingress/kt_ingress_chk.f $(INGRESS_UNIT_DIR)/tb_ingress.sv
+
+# The wide tile and block buffers become large C++; see the note in dv/unit/gram/tests.mk.
+INGRESS_CFLAGS := -CFLAGS -O0
+
+UNIT_TESTS += ingress
+
+.PHONY: test-ingress
+test-ingress:
+	$(VERILATOR) $(VERILATOR_FLAGS) $(INGRESS_CFLAGS) --top-module tb_ingress -Mdir $(BUILD_DIR)/ingress \
+	    $(INGRESS_SOURCES)
+	$(BUILD_DIR)/ingress/Vtb_ingress $(VERILATOR_RUN)

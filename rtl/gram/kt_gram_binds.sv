@@ -1,0 +1,26 @@
+// Checker bind for the Gram array.
+bind kt_gram kt_gram_chk u_gram_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .sc_valid    (sc.valid),
+    .sc_ready    (sc.ready),
+    .sc_last     (sc.last),
+    .sc_pair     (sc.pair),
+    .sc_flags    (sc.flags),
+    .sc_size     (beat_size),
+    .mat_valid   (mat.valid),
+    .mat_ready   (mat.ready),
+    .mat_is_mf   (mat.is_mf),
+    .mat_row     (mat.row),
+    .mat_last    (mat.last),
+    .mat_data    (mat.data),
+    .mat_info    (mat.info),
+    .start       (start),
+    .issue_end   (issue_end),
+    .bank_busy   (bank_busy),
+    .bank_tail   (bank_tail),
+    .bank_take   (bank_take),
+    .bank_release(bank_release),
+    .queue_push  (u_rows.queue_push),
+    .queue_ready (u_rows.queue_ready)
+);

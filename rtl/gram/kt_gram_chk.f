@@ -1,0 +1,2 @@
+rtl/gram/kt_gram_chk.sv
+rtl/gram/kt_gram_binds.sv

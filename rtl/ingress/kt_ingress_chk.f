@@ -1,0 +1,2 @@
+rtl/ingress/kt_ingress_chk.sv
+rtl/ingress/kt_ingress_binds.sv
