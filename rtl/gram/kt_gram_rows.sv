@@ -54,24 +54,24 @@ module kt_gram_rows
   // of a pair and the middle row sit from column 0 and are rotated by i + 1,
   // the second row of a pair sits at its own columns.
   function automatic row_t describe(input logic [1:0] bank, input logic [4:0] layers,
-                                    input logic [4:0] position, input logic drop);
+                                    input logic [4:0] step, input logic drop);
     row_t row;
     logic [4:0] symbol;
     row = '0;
     row.valid = 1'b1;
     row.bank = bank;
     row.drop = drop;
-    row.last = position == layers + 5'd11;
-    if (position < layers) begin
-      row.index = KtLayerW'(position);
-      if (position < (layers >> 1)) begin
-        row.line   = GramLineW'(position);
-        row.rotate = 4'(position + 5'd1);
-      end else if (position + 5'd2 <= layers) begin
-        row.line = GramLineW'(layers - 5'd2 - position);
+    row.last = step == layers + 5'd11;
+    if (step < layers) begin
+      row.index = KtLayerW'(step);
+      if (step < (layers >> 1)) begin
+        row.line   = GramLineW'(step);
+        row.rotate = 4'(step + 5'd1);
+      end else if (step + 5'd2 <= layers) begin
+        row.line = GramLineW'(layers - 5'd2 - step);
       end
     end else begin
-      symbol = position - layers;
+      symbol = step - layers;
       row.is_mf = 1'b1;
       row.index = KtLayerW'(symbol);
       row.line = GramLineW'(GramMfLine) + GramLineW'(symbol);

@@ -306,10 +306,12 @@ module kt_pack_chk
 
     strobe_low  = 0;
     strobe_high = 0;
-    for (int index = BeatBytes - 1; index >= 0; index--)
-    if (w_strb[index]) strobe_low = longint'(index);
-    for (int index = 0; index < BeatBytes; index++)
-    if (w_strb[index]) strobe_high = longint'(index);
+    for (int index = BeatBytes - 1; index >= 0; index--) begin
+      if (w_strb[index]) strobe_low = longint'(index);
+    end
+    for (int index = 0; index < BeatBytes; index++) begin
+      if (w_strb[index]) strobe_high = longint'(index);
+    end
 
     offset = longint'(beat_addr) + strobe_low - longint'(job_ctx.llr_addr);
     start_layer = '0;

@@ -104,8 +104,9 @@ module kt_regs
   end
 
   // merge of write data with the current value under PSTRB
-  function automatic logic [31:0] merged(input logic [31:0] current);
-    return (current & ~strb_mask) | (apb_pwdata & strb_mask);
+  function automatic logic [31:0] merged(input logic [31:0] current, input logic [31:0] data,
+                                         input logic [31:0] mask);
+    return (current & ~mask) | (data & mask);
   endfunction
 
   // READ VALUES
@@ -128,12 +129,12 @@ module kt_regs
   assign ring_size_value = {19'h0, ring_size_q};
   assign prod_value = {20'h0, prod_idx_q};
   assign timeout_value = {8'h0, timeout_q};
-  assign ring_size_next = merged(ring_size_value);
-  assign prod_next = merged(prod_value);
-  assign timeout_next = merged(timeout_value);
-  assign ring_lo_next = merged(ring_lo_value);
-  assign ring_hi_next = merged(ring_hi_value);
-  assign irq_enable_next = merged({28'h0, irq_enable_q});
+  assign ring_size_next = merged(ring_size_value, apb_pwdata, strb_mask);
+  assign prod_next = merged(prod_value, apb_pwdata, strb_mask);
+  assign timeout_next = merged(timeout_value, apb_pwdata, strb_mask);
+  assign ring_lo_next = merged(ring_lo_value, apb_pwdata, strb_mask);
+  assign ring_hi_next = merged(ring_hi_value, apb_pwdata, strb_mask);
+  assign irq_enable_next = merged({28'h0, irq_enable_q}, apb_pwdata, strb_mask);
 
   // bits outside the fields are dropped on write
   logic unused_merge;
