@@ -1,11 +1,15 @@
 #!/usr/bin/env python3
-"""Run named make test targets, print one line each and the closing count."""
+"""Run named make test targets side by side, print one line each and the closing count."""
 import argparse
+import concurrent.futures
+import os
 import pathlib
 import re
 import subprocess
 import sys
 import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[1]
 
 
 def known_failing(path):
@@ -18,32 +22,40 @@ def known_failing(path):
     return names
 
 
+def run(name, build, log_dir):
+    start = time.time()
+    log = log_dir / f"{name}.log"
+    with log.open("w") as handle:
+        result = subprocess.run(["make", "-s", f"BUILD_DIR={build}", f"test-{name}"], cwd=ROOT,
+                                stdout=handle, stderr=subprocess.STDOUT)
+    return name, result.returncode == 0, time.time() - start, log
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("tests", nargs="*")
     args = parser.parse_args()
-    log_dir = pathlib.Path(args.build) / "logs"
+    build = pathlib.Path(args.build).resolve()
+    log_dir = build / "logs"
     log_dir.mkdir(parents=True, exist_ok=True)
-    known = known_failing(pathlib.Path(__file__).resolve().parents[1] / "doc" / "known_issues.rst")
+    known = known_failing(ROOT / "doc" / "known_issues.rst")
     passed, failed, unexpected = 0, 0, []
-    for name in args.tests:
-        start = time.time()
-        log = log_dir / f"{name}.log"
-        with log.open("w") as handle:
-            result = subprocess.run(["make", "-s", f"BUILD_DIR={args.build}", f"test-{name}"],
-                                    stdout=handle, stderr=subprocess.STDOUT)
-        ok = result.returncode == 0
-        verdict = "PASS" if ok else ("FAIL (known issue)" if name in known else "FAIL")
-        print(f"{verdict:20s} {name:32s} {time.time() - start:7.1f} s  {log}", flush=True)
-        if ok:
-            passed += 1
-        else:
-            failed += 1
-            if name not in known:
-                unexpected.append(name)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run, name, build, log_dir) for name in args.tests]
+        for future in concurrent.futures.as_completed(futures):
+            name, ok, seconds, log = future.result()
+            verdict = "PASS" if ok else ("FAIL (known issue)" if name in known else "FAIL")
+            print(f"{verdict:20s} {name:32s} {seconds:7.1f} s  {log}", flush=True)
+            if ok:
+                passed += 1
+            else:
+                failed += 1
+                if name not in known:
+                    unexpected.append(name)
     if unexpected:
-        print("unexpected failures: " + " ".join(unexpected))
+        print("unexpected failures: " + " ".join(sorted(unexpected)))
     print(f"{passed} passed, {failed} failed")
     return 1 if unexpected or not args.tests else 0
 
