@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 """Run named make test targets side by side, print one line each and the closing count."""
 import argparse
+import collections
 import concurrent.futures
 import os
 import pathlib
 import re
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[1]
@@ -22,12 +24,25 @@ def known_failing(path):
     return names
 
 
-def run(name, build, log_dir):
+def build_dirs(name, build):
+    """Verilator output folders a test writes, so that tests sharing one are not run at once."""
+    dry = subprocess.run(["make", "-n", "-s", f"BUILD_DIR={build}", f"test-{name}"], cwd=ROOT,
+                         capture_output=True, text=True).stdout
+    return sorted(set(re.findall(r"-Mdir\s+(\S+)", dry))) or [name]
+
+
+def run(name, build, log_dir, held):
     start = time.time()
     log = log_dir / f"{name}.log"
-    with log.open("w") as handle:
-        result = subprocess.run(["make", "-s", f"BUILD_DIR={build}", f"test-{name}"], cwd=ROOT,
-                                stdout=handle, stderr=subprocess.STDOUT)
+    for lock in held:
+        lock.acquire()
+    try:
+        with log.open("w") as handle:
+            result = subprocess.run(["make", "-s", f"BUILD_DIR={build}", f"test-{name}"], cwd=ROOT,
+                                    stdout=handle, stderr=subprocess.STDOUT)
+    finally:
+        for lock in reversed(held):
+            lock.release()
     return name, result.returncode == 0, time.time() - start, log
 
 
@@ -42,8 +57,11 @@ def main():
     log_dir.mkdir(parents=True, exist_ok=True)
     known = known_failing(ROOT / "doc" / "known_issues.rst")
     passed, failed, unexpected = 0, 0, []
+    locks = collections.defaultdict(threading.Lock)
+    keys = {name: build_dirs(name, build) for name in args.tests}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run, name, build, log_dir) for name in args.tests]
+        futures = [pool.submit(run, name, build, log_dir, [locks[key] for key in keys[name]])
+                   for name in args.tests]
         for future in concurrent.futures.as_completed(futures):
             name, ok, seconds, log = future.result()
             verdict = "PASS" if ok else ("FAIL (known issue)" if name in known else "FAIL")
