@@ -1,0 +1,24 @@
+// Testbench checkers and monitors bound into kt_mud.
+bind kt_mud kt_tb_order_chk u_tb_order_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .wr_awvalid(wr_awvalid),
+    .wr_awready(wr_awready),
+    .wr_awid   (wr_awid),
+    .wr_awaddr (wr_awaddr),
+    .wr_bvalid (wr_bvalid),
+    .wr_bready (wr_bready),
+    .wr_bid    (wr_bid)
+);
+
+bind kt_mud kt_tb_re_mon u_tb_re_mon (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .valid (re_link.valid),
+    .ready (re_link.ready),
+    .tag   (re_link.tag),
+    .sc    (re_link.sc),
+    .symbol(re_link.symbol),
+    .lane  (re_link.lane),
+    .ctx   (ctx_link.ctx)
+);

@@ -1,0 +1,3 @@
+dv/model/kt_model.cpp
+dv/model/kt_model_job.cpp
+dv/model/kt_model_dpi.cpp

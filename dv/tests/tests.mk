@@ -1,0 +1,57 @@
+# TOP-LEVEL TESTS
+# One Verilator build of kt_tb_top serves every test, which picks its test and seed by plusarg.
+TOP_TB_DIR  := $(BUILD_DIR)/top_tb
+TOP_TB      := $(TOP_TB_DIR)/Vkt_tb_top
+TOP_TB_DPI  := dv/tb/kt_tb_dpi.f
+TOP_TB_DEPS := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/tb/*.f \
+                 dv/model/*.cpp dv/model/*.h dv/model/*.svh)
+TOP_RUN      = $(TOP_TB) $(VERILATOR_RUN) +seed=$(SEED)
+CASE_DIR    := $(BUILD_DIR)/top_cases
+
+CORNER_CASES := corner_identical_users corner_zero_column corner_near_far corner_near_far_clip corner_clipping
+
+TOP_TESTS += top_smoke top_random top_errors top_reset top_regs top_corners top_accuracy top_llr_order
+
+$(TOP_TB): $(TOP_TB_DEPS)
+	mkdir -p $(TOP_TB_DIR)
+	$(VERILATOR) $(VERILATOR_FLAGS) --timescale 1ps/1ps --top-module kt_tb_top -Mdir $(TOP_TB_DIR) \
+	    $(KT_MODEL_DPI_FLAGS) -f $(TB_F) -f $(TOP_TB_DPI)
+
+.PHONY: top-tb test-top_smoke test-top_random test-top_errors test-top_reset test-top_regs \
+        test-top_corners test-top_accuracy test-top_llr_order perf
+top-tb: $(TOP_TB)
+
+test-top_smoke test-top_random test-top_errors test-top_reset test-top_regs: test-%: $(TOP_TB)
+	$(TOP_RUN) +test=$*
+
+# Each case spec is written out by kt_case.py, run through the design and checked by kt_check.py.
+# The design's outputs are also compared byte for byte against the model inside the run.
+define run_cases
+	@status=0; for name in $(1); do \
+	  dir=$(CASE_DIR)/$$name; \
+	  python3 dv/py/kt_case.py dv/tests/cases/$$name.json $$dir || { status=1; continue; }; \
+	  $(TOP_RUN) +test=top_case +case=$$dir +symbols=$$dir/symbols.txt +memdump=$$dir/dump.hex \
+	    || { echo "$$name: simulation failed"; status=1; continue; }; \
+	  python3 dv/py/kt_check.py $$dir --symbols $$dir/symbols.txt --memory $$dir/dump.hex \
+	    || { echo "$$name: kt_check.py failed"; status=1; }; \
+	done; exit $$status
+endef
+
+test-top_corners: $(TOP_TB)
+	$(call run_cases,$(CORNER_CASES))
+
+test-top_accuracy: $(TOP_TB)
+	$(call run_cases,accuracy_exact)
+
+test-top_llr_order: $(TOP_TB)
+	python3 dv/py/kt_llr_order.py --seed $(SEED)
+	$(call run_cases,llr_order)
+
+# Not in TOP_TESTS: one full-carrier job with the memory slowed down.
+perf: $(TOP_TB)
+	$(TOP_RUN) +test=perf
+
+# The same testbench under the second simulator: make sim-poppy SIM_ARGS='... +test=<name>'
+SIM_TOP   ?= kt_tb_top
+SIM_DPI_F ?= $(TOP_TB_DPI)
+SIM_ARGS  ?= --timescale 1ps/1ps +test=top_smoke +seed=$(SEED)
