@@ -423,7 +423,7 @@ The SINR sum of a layer adds the layer's post-equalization SINR in unsigned Q16.
      - a read burst ended with a beat count different from its length (detail 1: RLAST early, 2: RLAST missing on the last beat), or a beat arrived for a tile that was not requested (detail 3)
    * - 5
      - ``WRITE_ERROR``
-     - a write of the job returned SLVERR or DECERR (detail 1, 2) or no response for ``TIMEOUT`` cycles (detail 3). Every write of the job was still issued
+     - a write of the job returned SLVERR or DECERR (detail 1, 2) or no response for ``TIMEOUT`` cycles (detail 3). The detail is the largest of the job's failed writes and the address is the start address of the first failed burst. Every write of the job was still issued
    * - 6
      - ``DESC_READ_ERROR``
      - the descriptor fetch returned an error or timed out. No status record is written, because the status address is unknown. The code appears in the error log only

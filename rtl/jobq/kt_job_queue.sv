@@ -253,16 +253,17 @@ module kt_job_queue
         start_ptr_q <= start_ptr_q + 1'b1;
       end
 
-      // first aborting error of a running job wins, write errors reach the status through the packer
+      // the first aborting error of a running job wins over any write error before it
       for (int src = 0; src < Sources; src++) begin
-        if (src_take[src] && src_aborts[src] && (state_q[src_tag[src]] == CtxRun) && !err_q[src_tag[src]].valid) begin
+        if (src_take[src] && !src_fatal[src] && (state_q[src_tag[src]] == CtxRun) &&
+            (!err_q[src_tag[src]].valid || (src_aborts[src] && !abort_q[src_tag[src]]))) begin
           err_q[src_tag[src]] <= '{
               valid: 1'b1,
               code: src_code[src],
               detail: src_detail[src],
               addr: src_addr[src]
           };
-          abort_q[src_tag[src]] <= 1'b1;
+          if (src_aborts[src]) abort_q[src_tag[src]] <= 1'b1;
         end
       end
 

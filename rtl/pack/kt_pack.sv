@@ -278,6 +278,7 @@ module kt_pack
     end else if (worst_q != '0) begin
       code_new   = KT_CODE_WRITE_ERROR;
       detail_new = worst_q;
+      if (cur_err.valid && (cur_err.code == KT_CODE_WRITE_ERROR)) addr_new = cur_err.addr;
     end
   end
 
