@@ -55,3 +55,9 @@ perf: $(TOP_TB)
 SIM_TOP   ?= kt_tb_top
 SIM_DPI_F ?= $(TOP_TB_DPI)
 SIM_ARGS  ?= --timescale 1ps/1ps +test=top_smoke +seed=$(SEED)
+
+# The smoke test in the four-state simulator, from unknown initial values.
+TOP_TESTS += top_smoke_fourstate
+.PHONY: test-top_smoke_fourstate
+test-top_smoke_fourstate:
+	$(MAKE) -s BUILD_DIR=$(BUILD_DIR) sim-poppy SIM_ARGS='--timescale 1ps/1ps +test=top_smoke +seed=$(SEED)'
