@@ -16,8 +16,14 @@ module kt_chol
   localparam int UnitW = (Units > 1) ? $clog2(Units) : 1;
   localparam int CoreW = (Cores > 1) ? $clog2(Cores) : 1;
   localparam int ExpBias = 34;
+  localparam int DoneDepth = 4;  // finished inverses waiting for the response port
 
-  // unit u is context u / Cores of core u % Cores, so that new matrices spread over the cores
+  // unit u is context u / Cores of core u % Cores
+  function automatic logic [UnitW-1:0] unit_of(input logic [CoreW-1:0] core,
+                                               input logic [CtxIdW-1:0] ctx);
+    return UnitW'(int'(ctx) * Cores + int'(core));
+  endfunction
+
   function automatic logic [CoreW-1:0] core_of(input logic [UnitW-1:0] unit);
     for (int u = 0; u < Units; u++) begin
       if (unit == UnitW'(u)) begin
@@ -37,25 +43,27 @@ module kt_chol
   endfunction
 
   // CORE PORTS
-  logic                    load_valid  [Cores];
-  logic                    core_release[Cores];
-  logic                    core_x_rd_en[Cores];
-  logic     [Contexts-1:0] core_idle   [Cores];
-  logic     [Contexts-1:0] core_done   [Cores];
-  logic     [Contexts-1:0] core_loaded [Cores];
-  logic     [Contexts-1:0] core_failed [Cores];
-  logic     [     SxW-1:0] core_sx     [Cores] [Contexts];
-  kt_cm18_t [   Lanes-1:0] core_x_data [Cores];
+  logic                    load_valid    [Cores];
+  logic                    core_release  [Cores];
+  logic                    core_accept   [Cores];
+  logic                    core_x_rd_en  [Cores];
+  logic                    core_free     [Cores];
+  logic                    core_starving [Cores];
+  logic                    core_adopt    [Cores];
+  logic     [  CtxIdW-1:0] core_adopt_ctx[Cores];
+  logic     [Contexts-1:0] core_done     [Cores];
+  logic     [Contexts-1:0] core_loaded   [Cores];
+  logic     [Contexts-1:0] core_failed   [Cores];
+  logic     [     SxW-1:0] core_sx       [Cores] [Contexts];
+  kt_cm18_t [   Lanes-1:0] core_x_data   [Cores];
 
-  logic     [   Units-1:0] unit_idle;
   logic     [   Units-1:0] unit_done;
   logic     [   Units-1:0] unit_loaded;
   logic     [   Units-1:0] unit_failed;
-  logic     [     SxW-1:0] unit_sx     [Units];
+  logic     [     SxW-1:0] unit_sx       [Units];
 
   always_comb begin
     for (int u = 0; u < Units; u++) begin
-      unit_idle[u] = core_idle[u%Cores][u/Cores];
       unit_done[u] = core_done[u%Cores][u/Cores];
       unit_loaded[u] = core_loaded[u%Cores][u/Cores];
       unit_failed[u] = core_failed[u%Cores][u/Cores];
@@ -64,43 +72,56 @@ module kt_chol
   end
 
   // INPUT
-  // One idle cycle after each request lets the chosen context leave the idle set before the
-  // next choice.
+  // Each request loads into the spare A' buffer of a core, the cores taking turns. One idle cycle
+  // after each request lets the chosen core mark its spare buffer taken before the next choice.
   logic loading;
   logic gap;
-  logic [UnitW-1:0] load_unit;
+  logic [CoreW-1:0] load_core;
+  logic [CoreW-1:0] last_core;
   logic [IdxW-1:0] load_row;
   logic pick_valid;
-  logic [UnitW-1:0] pick_unit;
+  logic [CoreW-1:0] pick_core;
   logic req_fire;
-  logic [UnitW-1:0] req_unit;
+  logic [CoreW-1:0] req_core;
 
+  // a core with an idle context goes first
   always_comb begin
+    int   candidate;
+    logic urgent;
     pick_valid = 1'b0;
-    pick_unit  = '0;
-    for (int u = Units - 1; u >= 0; u--) begin
-      if (unit_idle[u]) begin
+    pick_core  = '0;
+    candidate  = 0;
+    urgent     = 1'b0;
+    for (int offset = 1; offset <= Cores; offset++) begin
+      candidate = int'(last_core) + offset;
+      if (candidate >= Cores) begin
+        candidate = candidate - Cores;
+      end
+      if ((core_free[candidate] && !pick_valid) || (core_starving[candidate] && !urgent)) begin
         pick_valid = 1'b1;
-        pick_unit  = UnitW'(u);
+        pick_core  = CoreW'(candidate);
+        urgent     = core_starving[candidate];
       end
     end
   end
 
   assign req.ready = !gap && (loading || pick_valid);
   assign req_fire  = req.valid && req.ready;
-  assign req_unit  = loading ? load_unit : pick_unit;
+  assign req_core  = loading ? load_core : pick_core;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       loading <= 1'b0;
       gap <= 1'b0;
-      load_unit <= '0;
+      load_core <= '0;
+      last_core <= CoreW'(Cores - 1);
       load_row <= '0;
     end else begin
       gap <= req_fire && req.last;
       if (req_fire) begin
         loading   <= !req.last;
-        load_unit <= req_unit;
+        load_core <= req_core;
+        last_core <= req_core;
         load_row  <= req.last ? '0 : load_row + 1'b1;
       end
     end
@@ -108,14 +129,11 @@ module kt_chol
 
   // registered row towards the chosen core
   logic load_q_valid;
-  logic [UnitW-1:0] load_q_unit;
+  logic [CoreW-1:0] load_q_core;
   logic [IdxW-1:0] load_q_row;
   logic load_q_first;
-  logic load_q_last;
   logic [4:0] load_q_layers;
   kt_cm18_t [Lanes-1:0] load_q_data;
-  kt_gram_info_t unit_info[Units];
-  logic [5:0] unit_slot[Units];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -127,16 +145,31 @@ module kt_chol
 
   always_ff @(posedge clk) begin
     if (req_fire) begin
-      load_q_unit <= req_unit;
+      load_q_core <= req_core;
       load_q_row <= load_row;
       load_q_first <= !loading;
-      load_q_last <= req.last;
       load_q_layers <= req.info.flags.layers;
       load_q_data <= req.data;
     end
+  end
+
+  // SIDE INFORMATION
+  // held per core for the matrix in the spare buffer, then per unit from its adoption
+  kt_gram_info_t spare_info[Cores];
+  logic [5:0] spare_slot[Cores];
+  kt_gram_info_t unit_info[Units];
+  logic [5:0] unit_slot[Units];
+
+  always_ff @(posedge clk) begin
     if (req_fire && !loading) begin
-      unit_info[req_unit] <= req.info;
-      unit_slot[req_unit] <= req.slot;
+      spare_info[req_core] <= req.info;
+      spare_slot[req_core] <= req.slot;
+    end
+    for (int g = 0; g < Cores; g++) begin
+      if (core_adopt[g]) begin
+        unit_info[unit_of(CoreW'(g), core_adopt_ctx[g])] <= spare_info[g];
+        unit_slot[unit_of(CoreW'(g), core_adopt_ctx[g])] <= spare_slot[g];
+      end
     end
   end
 
@@ -145,9 +178,12 @@ module kt_chol
   logic [IdxW-1:0] stream_row;
   logic streaming;
   logic stream_ending;
+  logic accept_valid;
+  logic [UnitW-1:0] accept_unit;
 
   for (genvar g = 0; g < Cores; g++) begin : g_core
-    assign load_valid[g]   = load_q_valid && core_of(load_q_unit) == CoreW'(g);
+    assign load_valid[g]   = load_q_valid && load_q_core == CoreW'(g);
+    assign core_accept[g]  = accept_valid && core_of(accept_unit) == CoreW'(g);
     assign core_release[g] = stream_ending && core_of(stream_unit) == CoreW'(g);
     assign core_x_rd_en[g] = streaming && core_of(stream_unit) == CoreW'(g);
 
@@ -157,17 +193,20 @@ module kt_chol
         .clk          (clk),
         .rst_n        (rst_n),
         .load_valid   (load_valid[g]),
-        .load_ctx     (ctx_of(load_q_unit)),
         .load_row     (load_q_row),
         .load_first   (load_q_first),
-        .load_last    (load_q_last),
         .load_layers  (load_q_layers),
         .load_data    (load_q_data),
-        .ctx_idle     (core_idle[g]),
+        .spare_free   (core_free[g]),
+        .starving     (core_starving[g]),
+        .adopt_valid  (core_adopt[g]),
+        .adopt_ctx    (core_adopt_ctx[g]),
         .ctx_done     (core_done[g]),
         .ctx_loaded   (core_loaded[g]),
         .ctx_failed   (core_failed[g]),
         .ctx_sx       (core_sx[g]),
+        .accept_valid (core_accept[g]),
+        .accept_ctx   (ctx_of(accept_unit)),
         .release_valid(core_release[g]),
         .release_ctx  (ctx_of(stream_unit)),
         .x_rd_en      (core_x_rd_en[g]),
@@ -176,46 +215,102 @@ module kt_chol
     );
   end
 
-  // OUTPUT
-  // Finished contexts take turns. A failed context sends X = 0 without reading its rows.
-  logic [UnitW-1:0] last_stream;
-  logic out_pick_valid;
-  logic [UnitW-1:0] out_pick_unit;
-  logic [4:0] stream_layers;
-  logic stream_loaded;
-  logic stream_failed;
-  logic [SxW-1:0] stream_sx;
+  // COMPLETION QUEUE
+  // A finished context hands its side information to the queue and takes the next matrix while
+  // its X waits in the X RAM for the response port. Finished contexts take turns.
+  typedef struct packed {
+    logic [UnitW-1:0] unit;
+    kt_gram_info_t    info;
+    logic [5:0]       slot;
+    logic             loaded;
+    logic             failed;
+    logic [SxW-1:0]   sx;
+  } done_entry_t;
+
+  logic [UnitW-1:0] last_accept;
+  logic done_pick_valid;
+  logic [UnitW-1:0] done_pick_unit;
+  logic queue_ready;
+  logic queue_valid;
+  logic queue_pop;
+  done_entry_t queue_in;
+  done_entry_t queue_out;
 
   always_comb begin
     int candidate;
-    out_pick_valid = 1'b0;
-    out_pick_unit  = '0;
-    candidate      = 0;
+    done_pick_valid = 1'b0;
+    done_pick_unit  = '0;
+    candidate       = 0;
     for (int offset = Units; offset >= 1; offset--) begin
-      candidate = int'(last_stream) + offset;
+      candidate = int'(last_accept) + offset;
       if (candidate >= Units) begin
         candidate = candidate - Units;
       end
       if (unit_done[candidate]) begin
-        out_pick_valid = 1'b1;
-        out_pick_unit  = UnitW'(candidate);
+        done_pick_valid = 1'b1;
+        done_pick_unit  = UnitW'(candidate);
       end
     end
   end
 
+  assign accept_valid = done_pick_valid && queue_ready;
+  assign accept_unit  = done_pick_unit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_accept <= '0;
+    end else if (accept_valid) begin
+      last_accept <= accept_unit;
+    end
+  end
+
+  always_comb begin
+    queue_in.unit   = accept_unit;
+    queue_in.info   = unit_info[accept_unit];
+    queue_in.slot   = unit_slot[accept_unit];
+    queue_in.loaded = unit_loaded[accept_unit];
+    queue_in.failed = unit_failed[accept_unit];
+    queue_in.sx     = unit_sx[accept_unit];
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  kt_fifo #(
+      .WIDTH($bits(done_entry_t)),
+      .DEPTH(DoneDepth)
+  ) u_done_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (accept_valid),
+      .in_ready (queue_ready),
+      .in_data  (queue_in),
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data (queue_out),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // OUTPUT
+  // A failed inverse sends X = 0 without reading its rows.
+  logic [4:0] stream_layers;
+  logic stream_loaded;
+  logic stream_failed;
+  logic [SxW-1:0] stream_sx;
+  kt_gram_info_t stream_info;
+  logic [5:0] stream_slot;
+
+  assign queue_pop = !streaming && queue_valid;
   assign stream_ending = streaming && 5'(stream_row) == stream_layers - 5'd1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       streaming   <= 1'b0;
-      last_stream <= '0;
       stream_unit <= '0;
       stream_row  <= '0;
     end else if (!streaming) begin
-      if (out_pick_valid) begin
+      if (queue_valid) begin
         streaming   <= 1'b1;
-        stream_unit <= out_pick_unit;
-        last_stream <= out_pick_unit;
+        stream_unit <= queue_out.unit;
         stream_row  <= '0;
       end
     end else begin
@@ -227,11 +322,13 @@ module kt_chol
   end
 
   always_ff @(posedge clk) begin
-    if (!streaming && out_pick_valid) begin
-      stream_layers <= unit_info[out_pick_unit].flags.layers;
-      stream_loaded <= unit_loaded[out_pick_unit];
-      stream_failed <= unit_failed[out_pick_unit];
-      stream_sx <= unit_sx[out_pick_unit];
+    if (queue_pop) begin
+      stream_layers <= queue_out.info.flags.layers;
+      stream_loaded <= queue_out.loaded;
+      stream_failed <= queue_out.failed;
+      stream_sx <= queue_out.sx;
+      stream_info <= queue_out.info;
+      stream_slot <= queue_out.slot;
     end
   end
 
@@ -253,7 +350,7 @@ module kt_chol
   end
 
   always_comb begin
-    read_info.gram = unit_info[stream_unit];
+    read_info.gram = stream_info;
     read_info.inv_exp = stream_failed ? '0 : KtShiftW'(stream_sx) - KtShiftW'(ExpBias);
     read_info.loaded = stream_loaded && !stream_failed;
     read_info.failed = stream_failed;
@@ -270,7 +367,7 @@ module kt_chol
       read_last <= stream_ending;
       read_unit <= stream_unit;
       read_info_q <= read_info;
-      read_slot <= unit_slot[stream_unit];
+      read_slot <= stream_slot;
       read_failed <= stream_failed;
     end
     if (read_valid) begin

@@ -18,3 +18,43 @@ bind kt_chol kt_chol_chk u_chol_chk (
     .rsp_failed (rsp.info.failed),
     .rsp_inv_exp(rsp.info.inv_exp)
 );
+
+bind kt_chol_core kt_chol_core_chk #(
+    .Contexts(Contexts),
+    .ADepth  (ADepth)
+) u_core_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .grant_valid  (grant_valid),
+    .grant_ctx    (grant_ctx),
+    .grant_step   (grant_step),
+    .grant_index  (grant_tag.index),
+    .seq_busy     (seq_busy),
+    .seq_mac      (seq_mac),
+    .seq_ending   (seq_ending),
+    .seq_tag      (seq_tag),
+    .seq_k        (seq_k),
+    .a_rd_en      (a_rd_en),
+    .a_rd_addr    (32'(seq_a_addr)),
+    .load_valid   (load_valid),
+    .load_first   (load_first),
+    .load_addr    (32'({load_target, load_row})),
+    .issue_valid  (issue_valid),
+    .issue_last   (issue_last),
+    .acc_valid    (acc_valid),
+    .factor_in    (acc_valid && acc_tag.step == KT_STEP_FACTOR),
+    .factor_done  (factor_done),
+    .factor_ctx   (factor_ctx),
+    .factor_index (factor_index),
+    .subst_in     (acc_valid && acc_tag.step == KT_STEP_SUBST),
+    .subst_done   (subst_done),
+    .subst_ctx    (subst_ctx),
+    .subst_index  (m_wr_addr[IdxW-1:0]),
+    .accept_valid (accept_valid),
+    .accept_ctx   (accept_ctx),
+    .release_valid(release_valid),
+    .release_ctx  (release_ctx),
+    .x_full       (x_full),
+    .flush        (flush),
+    .in_flight    (in_flight)
+);

@@ -1,2 +1,3 @@
 rtl/chol/kt_chol_chk.sv
+rtl/chol/kt_chol_core_chk.sv
 rtl/chol/kt_chol_binds.sv

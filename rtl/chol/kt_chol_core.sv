@@ -9,22 +9,25 @@ module kt_chol_core
     input logic rst_n,
 
     // A' ROWS
-    input logic                  load_valid,
-    input logic     [CtxIdW-1:0] load_ctx,
-    input logic     [  IdxW-1:0] load_row,
-    input logic                  load_first,
-    input logic                  load_last,
-    input logic     [       4:0] load_layers,
-    input kt_cm18_t [ Lanes-1:0] load_data,
+    input logic                 load_valid,
+    input logic     [ IdxW-1:0] load_row,
+    input logic                 load_first,
+    input logic     [      4:0] load_layers,
+    input kt_cm18_t [Lanes-1:0] load_data,
 
     // CONTEXT STATE
-    output logic [Contexts-1:0] ctx_idle,
+    output logic spare_free,
+    output logic starving,  // an idle context waits for the spare buffer
+    output logic adopt_valid,
+    output logic [CtxIdW-1:0] adopt_ctx,
     output logic [Contexts-1:0] ctx_done,
     output logic [Contexts-1:0] ctx_loaded,
     output logic [Contexts-1:0] ctx_failed,
-    output logic [     SxW-1:0] ctx_sx       [Contexts],
-    input  logic                release_valid,
-    input  logic [  CtxIdW-1:0] release_ctx,
+    output logic [SxW-1:0] ctx_sx[Contexts],
+    input logic accept_valid,
+    input logic [CtxIdW-1:0] accept_ctx,
+    input logic release_valid,
+    input logic [CtxIdW-1:0] release_ctx,
 
     // X ROWS
     input  logic                    x_rd_en,
@@ -35,6 +38,10 @@ module kt_chol_core
   localparam int Depth = Contexts << IdxW;
   localparam int AddrW = $clog2(Depth);
   localparam int SelW = (Contexts > 1) ? $clog2(Contexts) : 1;
+  localparam int Buffers = Contexts + 1;  // A' buffers, one of them for the next matrix
+  localparam int BufW = $clog2(Buffers);
+  localparam int ADepth = Buffers << IdxW;
+  localparam int AAddrW = $clog2(ADepth);
 
   // {context, index} is below Depth, so the narrower RAM address keeps its value
   /* verilator lint_off UNUSEDSIGNAL */
@@ -45,126 +52,246 @@ module kt_chol_core
 
   typedef enum logic [2:0] {
     KT_CTX_IDLE,
-    KT_CTX_LOAD,
-    KT_CTX_FACTOR,
-    KT_CTX_SUBST,
+    KT_CTX_CHAIN,
     KT_CTX_DIAG,
     KT_CTX_PROD,
     KT_CTX_DONE
   } ctx_state_e;
 
+  // A chained step reads the word of its predecessor last, at offset index - 1, so it may start a
+  // fixed number of cycles after its predecessor started, whatever the lengths of the two steps.
+  localparam int FactorHold = MacLatency + 1 + FactorLatency;
+  localparam int SubstHold = MacLatency + 1 + SubstLatency;
+  localparam int HoldW = $clog2(FactorHold + 2);
+  localparam int FlightW = 3;
+  localparam int CountW = IdxW + 1;
+
   // CONTEXT TABLE
-  ctx_state_e              state        [Contexts];
-  logic       [  IdxW-1:0] index        [Contexts];
-  logic       [       4:0] layers       [Contexts];
-  logic                    attempt      [Contexts];  // second attempt, with loading
-  logic                    failed       [Contexts];
-  logic                    waiting      [Contexts];  // a step of the context is in a tail
-  logic       [    RW-1:0] pivot_r      [Contexts]                                        [Lanes];
-  logic       [    KW-1:0] pivot_k      [Contexts]                                        [Lanes];
-  logic       [   SxW-1:0] sx           [Contexts];
+  // The factorization chain (columns of L) and the substitution chain (rows of M) of a context
+  // run side by side. Row i of M starts once the pivot of column i is known.
+  ctx_state_e state[Contexts];
+  logic [BufW-1:0] buffer[Contexts];  // A' buffer of the context
+  logic [CountW-1:0] layers[Contexts];
+  logic attempt[Contexts];  // second attempt, with loading
+  logic failed[Contexts];
+  logic [CountW-1:0] columns[Contexts];  // factor steps issued
+  logic [CountW-1:0] pivots[Contexts];  // columns of L written, with their pivots
+  logic [CountW-1:0] rows[Contexts];  // substitution steps issued
+  logic [IdxW-1:0] index[Contexts];  // next row of P
+  logic [HoldW-1:0] factor_hold[Contexts];  // cycles until the next factor step
+  logic [HoldW-1:0] subst_hold[Contexts];  // cycles until the next row of M or the diagonal
+  logic waiting[Contexts];  // diagonal or last row of P in a tail
+  logic [FlightW-1:0] in_flight[Contexts];  // steps with an event still to come
+  logic flush[Contexts];  // steps of a failed attempt still in tails
+  logic x_full[Contexts];  // X of the previous matrix not yet sent
+  logic [RkW-1:0] pivot_rk[Contexts][Lanes];
+  logic [SxW-1:0] sx[Contexts];
 
   // tail events
-  logic                    factor_done;
-  logic       [CtxIdW-1:0] factor_ctx;
-  logic                    factor_fail;
-  logic       [  IdxW-1:0] factor_index;
-  logic       [    RW-1:0] factor_r;
-  logic       [    KW-1:0] factor_k;
-  logic                    subst_done;
-  logic       [CtxIdW-1:0] subst_ctx;
-  logic                    subst_fail;
-  logic                    exp_valid;
-  logic       [CtxIdW-1:0] exp_ctx;
-  logic       [   SxW-1:0] exp_sx;
-  logic                    row_valid;
-  logic       [CtxIdW-1:0] row_ctx;
-  logic                    row_last;
+  logic factor_done;
+  logic [CtxIdW-1:0] factor_ctx;
+  logic factor_fail;
+  logic [IdxW-1:0] factor_index;
+  logic [RkW-1:0] factor_rk;
+  logic subst_done;
+  logic [CtxIdW-1:0] subst_ctx;
+  logic subst_fail;
+  logic exp_valid;
+  logic [CtxIdW-1:0] exp_ctx;
+  logic [SxW-1:0] exp_sx;
+  logic row_valid;
+  logic [CtxIdW-1:0] row_ctx;
+  logic row_last;
 
   // step grant
-  logic                    grant_valid;
-  logic       [CtxIdW-1:0] grant_ctx;
+  logic grant_valid;
+  logic [CtxIdW-1:0] grant_ctx;
+  kt_chol_step_e grant_step;
+
+  // NEXT MATRIX
+  // The next matrix loads into the spare A' buffer. An idle context adopts it by swapping buffers
+  // as soon as its first row is in, and factor step j waits for row j.
+  logic spare_taken;
+  logic [BufW-1:0] spare;
+  logic [CountW-1:0] spare_layers;
+  logic [BufW-1:0] load_buffer;
+  logic [BufW-1:0] load_target;
+  logic [CountW-1:0] buffer_rows[Buffers];  // rows of A' written
+  logic adopt_found;
+  logic [CtxIdW-1:0] adopt_pick;
+
+  always_comb begin
+    adopt_found = 1'b0;
+    adopt_pick  = '0;
+    for (int c = Contexts - 1; c >= 0; c--) begin
+      if (state[c] == KT_CTX_IDLE) begin
+        adopt_found = 1'b1;
+        adopt_pick  = CtxIdW'(c);
+      end
+    end
+  end
+
+  assign spare_free  = !spare_taken;
+  assign starving    = !spare_taken && adopt_found;
+  assign adopt_valid = spare_taken && adopt_found;
+  assign adopt_ctx   = adopt_pick;
+  assign load_target = load_first ? spare : load_buffer;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spare_taken <= 1'b0;
+      spare <= BufW'(Contexts);
+      load_buffer <= '0;
+      for (int b = 0; b < Buffers; b++) begin
+        buffer_rows[b] <= '0;
+      end
+    end else begin
+      if (adopt_valid) begin
+        spare_taken <= 1'b0;
+        spare <= buffer[adopt_ctx[SelW-1:0]];
+      end
+      if (load_valid && load_first) begin
+        spare_taken  <= 1'b1;
+        spare_layers <= load_layers;
+        load_buffer  <= spare;
+      end
+      if (load_valid) begin
+        buffer_rows[load_target] <= load_first ? CountW'(1) : buffer_rows[load_target] + 1'b1;
+      end
+    end
+  end
 
   for (genvar c = 0; c < Contexts; c++) begin : g_status
-    assign ctx_idle[c]   = state[c] == KT_CTX_IDLE;
-    assign ctx_done[c]   = state[c] == KT_CTX_DONE;
+    assign ctx_done[c]   = state[c] == KT_CTX_DONE && !x_full[c];
     assign ctx_loaded[c] = attempt[c];
     assign ctx_failed[c] = failed[c];
     assign ctx_sx[c]     = sx[c];
   end
 
   // CONTEXT STATE MACHINES
-  // A failed pivot or an M entry out of range restarts the context once with loading.
+  // A failed pivot or an M entry out of range restarts the context once with loading. The steps
+  // of the failed attempt still in the tails are flushed first and their events ignored, so that
+  // they can neither fail the new attempt nor overwrite its column in the factorization tail.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int c = 0; c < Contexts; c++) begin
-        state[c]   <= KT_CTX_IDLE;
-        index[c]   <= '0;
-        layers[c]  <= '0;
-        attempt[c] <= 1'b0;
-        failed[c]  <= 1'b0;
-        waiting[c] <= 1'b0;
+        state[c]       <= KT_CTX_IDLE;
+        buffer[c]      <= BufW'(c);
+        layers[c]      <= '0;
+        attempt[c]     <= 1'b0;
+        failed[c]      <= 1'b0;
+        columns[c]     <= '0;
+        pivots[c]      <= '0;
+        rows[c]        <= '0;
+        index[c]       <= '0;
+        factor_hold[c] <= '0;
+        subst_hold[c]  <= '0;
+        waiting[c]     <= 1'b0;
+        in_flight[c]   <= '0;
+        flush[c]       <= 1'b0;
+        x_full[c]      <= 1'b0;
       end
     end else begin
       for (int c = 0; c < Contexts; c++) begin
+        logic granted;
+        logic own_factor;
+        logic own_subst;
+        logic own_exp;
         logic retry;
-        retry = (factor_done && factor_ctx == CtxIdW'(c) && factor_fail) ||
-            (subst_done && subst_ctx == CtxIdW'(c) && subst_fail);
+        logic adopted;
+        logic [FlightW-1:0] flight_next;
 
-        if (load_valid && load_ctx == CtxIdW'(c) && load_first) begin
-          state[c]   <= KT_CTX_LOAD;
-          layers[c]  <= load_layers;
+        granted = grant_valid && grant_ctx == CtxIdW'(c);
+        adopted = adopt_valid && adopt_ctx == CtxIdW'(c);
+        own_factor = factor_done && factor_ctx == CtxIdW'(c);
+        own_subst = subst_done && subst_ctx == CtxIdW'(c);
+        own_exp = exp_valid && exp_ctx == CtxIdW'(c);
+        retry = !flush[c] && ((own_factor && factor_fail) || (own_subst && subst_fail));
+        flight_next = in_flight[c] + FlightW'(granted && grant_step != KT_STEP_PROD) -
+            FlightW'(own_factor) - FlightW'(own_subst) - FlightW'(own_exp);
+        in_flight[c] <= flight_next;
+
+        // step issue
+        if (factor_hold[c] != '0) begin
+          factor_hold[c] <= factor_hold[c] - 1'b1;
+        end
+        if (subst_hold[c] != '0) begin
+          subst_hold[c] <= subst_hold[c] - 1'b1;
+        end
+        if (granted) begin
+          unique case (grant_step)
+            KT_STEP_FACTOR: begin
+              columns[c] <= columns[c] + 1'b1;
+              factor_hold[c] <= HoldW'(FactorHold - 1) + HoldW'(columns[c] == '0);
+            end
+            KT_STEP_SUBST: begin
+              rows[c] <= rows[c] + 1'b1;
+              subst_hold[c] <= HoldW'(SubstHold - 1) + HoldW'(rows[c] == '0);
+              if (rows[c] == layers[c] - 1'b1) begin
+                state[c] <= KT_CTX_DIAG;
+              end
+            end
+            KT_STEP_DIAG: begin
+              waiting[c] <= 1'b1;
+            end
+            default: begin
+              index[c]   <= index[c] + 1'b1;
+              waiting[c] <= CountW'(index[c]) == layers[c] - 1'b1;
+            end
+          endcase
+        end
+        if (own_factor && !factor_fail && !flush[c]) begin
+          pivots[c] <= pivots[c] + 1'b1;
+        end
+
+        // adoption of the next matrix
+        if (adopted) begin
+          state[c]   <= KT_CTX_CHAIN;
+          buffer[c]  <= spare;
+          layers[c]  <= spare_layers;
           attempt[c] <= 1'b0;
           failed[c]  <= 1'b0;
-          waiting[c] <= 1'b0;
-          index[c]   <= '0;
-        end
-        if (load_valid && load_ctx == CtxIdW'(c) && load_last) begin
-          state[c] <= KT_CTX_FACTOR;
         end
 
-        if (grant_valid && grant_ctx == CtxIdW'(c)) begin
-          if (state[c] == KT_CTX_PROD) begin
-            index[c]   <= index[c] + 1'b1;
-            waiting[c] <= 5'(index[c]) == layers[c] - 5'd1;
-          end else begin
-            waiting[c] <= 1'b1;
-          end
-        end
-
+        // retry and flush
         if (retry) begin
-          waiting[c] <= 1'b0;
-          index[c]   <= '0;
+          flush[c] <= flight_next != '0;
           if (attempt[c]) begin
             failed[c] <= 1'b1;
             state[c]  <= KT_CTX_DONE;
           end else begin
             attempt[c] <= 1'b1;
-            state[c]   <= KT_CTX_FACTOR;
+            state[c]   <= KT_CTX_CHAIN;
           end
-        end else if ((factor_done && factor_ctx == CtxIdW'(c)) ||
-                     (subst_done && subst_ctx == CtxIdW'(c))) begin
+        end else if (flush[c] && flight_next == '0) begin
+          flush[c] <= 1'b0;
+        end
+        if (retry || adopted) begin
+          columns[c] <= '0;
+          pivots[c]  <= '0;
+          rows[c]    <= '0;
+          index[c]   <= '0;
+          factor_hold[c]  <= '0;
+          subst_hold[c]  <= '0;
           waiting[c] <= 1'b0;
-          if (5'(index[c]) == layers[c] - 5'd1) begin
-            index[c] <= '0;
-            state[c] <= (state[c] == KT_CTX_FACTOR) ? KT_CTX_SUBST : KT_CTX_DIAG;
-          end else begin
-            index[c] <= index[c] + 1'b1;
-          end
         end
 
-        if (exp_valid && exp_ctx == CtxIdW'(c)) begin
+        // explicit inverse
+        if (own_exp && !flush[c]) begin
           waiting[c] <= 1'b0;
-          index[c]   <= '0;
           state[c]   <= KT_CTX_PROD;
         end
-
         if (row_valid && row_ctx == CtxIdW'(c) && row_last) begin
           state[c] <= KT_CTX_DONE;
         end
 
+        // hand-over
+        if (accept_valid && accept_ctx == CtxIdW'(c)) begin
+          state[c]  <= KT_CTX_IDLE;
+          x_full[c] <= 1'b1;
+        end
         if (release_valid && release_ctx == CtxIdW'(c)) begin
-          state[c] <= KT_CTX_IDLE;
+          x_full[c] <= 1'b0;
         end
       end
     end
@@ -172,8 +299,7 @@ module kt_chol_core
 
   always_ff @(posedge clk) begin
     if (factor_done && !factor_fail) begin
-      pivot_r[factor_ctx[SelW-1:0]][factor_index] <= factor_r;
-      pivot_k[factor_ctx[SelW-1:0]][factor_index] <= factor_k;
+      pivot_rk[factor_ctx[SelW-1:0]][factor_index] <= factor_rk;
     end
     if (exp_valid) begin
       sx[exp_ctx[SelW-1:0]] <= exp_sx;
@@ -181,34 +307,60 @@ module kt_chol_core
   end
 
   // STEP ARBITER
-  // Round robin over contexts with a step to run, so one context's tail latency is covered by
-  // the steps of the others.
-  logic [Contexts-1:0] want;
-  logic [CtxIdW-1:0] last_grant;
+  // Factor steps go first since they form the longest chain, then rows of M, the diagonal and
+  // rows of P, which have no successor waiting on them. Within a class the context that adopted
+  // its matrix first goes first, so that contexts finish one after the other and do not all
+  // wait for the next matrix at the same time.
+  typedef logic [2:0] urgency_t;
+
+  urgency_t [Contexts-1:0] urgency;  // 0 for no step
+  kt_chol_step_e want_step[Contexts];
+  logic [Contexts-1:0] older[Contexts];  // older[c][d]: c adopted its matrix before d
   logic seq_busy;
   logic seq_ending;
 
   always_comb begin
     for (int c = 0; c < Contexts; c++) begin
-      want[c] = !waiting[c] && (state[c] == KT_CTX_FACTOR || state[c] == KT_CTX_SUBST ||
-                                state[c] == KT_CTX_DIAG || state[c] == KT_CTX_PROD);
+      urgency[c]   = '0;
+      want_step[c] = KT_STEP_PROD;
+      if (!flush[c]) begin
+        if (state[c] == KT_CTX_CHAIN && columns[c] != layers[c] &&
+            columns[c] != buffer_rows[buffer[c]] && factor_hold[c] == '0) begin
+          urgency[c]   = 3'd4;
+          want_step[c] = KT_STEP_FACTOR;
+        end else if (state[c] == KT_CTX_CHAIN && rows[c] != pivots[c] && subst_hold[c] == '0) begin
+          urgency[c]   = 3'd3;
+          want_step[c] = KT_STEP_SUBST;
+        end else if (state[c] == KT_CTX_DIAG && !waiting[c] && subst_hold[c] == '0) begin
+          urgency[c]   = 3'd2;
+          want_step[c] = KT_STEP_DIAG;
+        end else if (state[c] == KT_CTX_PROD && !waiting[c] && !x_full[c]) begin
+          urgency[c]   = 3'd1;
+          want_step[c] = KT_STEP_PROD;
+        end
+      end
     end
   end
 
   always_comb begin
-    int candidate;
+    logic beaten;
     grant_valid = 1'b0;
     grant_ctx   = '0;
-    candidate   = 0;
+    grant_step  = KT_STEP_PROD;
+    beaten      = 1'b0;
     if (!seq_busy || seq_ending) begin
-      for (int offset = Contexts; offset >= 1; offset--) begin
-        candidate = int'(last_grant) + offset;
-        if (candidate >= Contexts) begin
-          candidate = candidate - Contexts;
+      for (int c = 0; c < Contexts; c++) begin
+        beaten = urgency[c] == '0;
+        for (int d = 0; d < Contexts; d++) begin
+          if (d != c && (urgency[d] > urgency[c] ||
+                         (urgency[d] == urgency[c] && older[d][c]))) begin
+            beaten = 1'b1;
+          end
         end
-        if (want[candidate]) begin
+        if (!beaten) begin
           grant_valid = 1'b1;
-          grant_ctx   = CtxIdW'(candidate);
+          grant_ctx   = CtxIdW'(c);
+          grant_step  = want_step[c];
         end
       end
     end
@@ -216,9 +368,16 @@ module kt_chol_core
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_grant <= '0;
-    end else if (grant_valid) begin
-      last_grant <= grant_ctx;
+      for (int c = 0; c < Contexts; c++) begin
+        for (int d = 0; d < Contexts; d++) begin
+          older[c][d] <= c < d;
+        end
+      end
+    end else if (adopt_valid) begin
+      for (int c = 0; c < Contexts; c++) begin
+        older[c][adopt_ctx[SelW-1:0]] <= CtxIdW'(c) != adopt_ctx;
+        older[adopt_ctx[SelW-1:0]][c] <= 1'b0;
+      end
     end
   end
 
@@ -226,6 +385,7 @@ module kt_chol_core
   // Every step reads RAM word k for k from first to last. A step without terms
   // (column 0, row 0) still runs one cycle to carry the initial value.
   kt_chol_tag_t seq_tag;
+  logic [AAddrW-1:0] seq_a_addr;
   logic [IdxW-1:0] seq_k;
   logic [IdxW-1:0] seq_k_last;
   logic seq_first;
@@ -238,36 +398,32 @@ module kt_chol_core
   assign seq_ending = seq_busy && (seq_k == seq_k_last);
 
   always_comb begin
-    ctx_state_e grant_state;
     logic [IdxW-1:0] grant_index;
-    logic [4:0] grant_layers;
-    grant_state = state[grant_ctx[SelW-1:0]];
-    grant_index = index[grant_ctx[SelW-1:0]];
-    grant_layers = layers[grant_ctx[SelW-1:0]];
-
+    logic [IdxW-1:0] top;
     grant_tag.ctx = grant_ctx;
-    grant_tag.index = grant_index;
-    grant_tag.layers = grant_layers;
+    grant_tag.layers = layers[grant_ctx[SelW-1:0]];
     grant_tag.loaded = attempt[grant_ctx[SelW-1:0]];
-    grant_tag.r = pivot_r[grant_ctx[SelW-1:0]][grant_index];
-    grant_tag.k = pivot_k[grant_ctx[SelW-1:0]][grant_index];
     grant_tag.sx = sx[grant_ctx[SelW-1:0]];
-    unique case (grant_state)
-      KT_CTX_SUBST: grant_tag.step = KT_STEP_SUBST;
-      KT_CTX_DIAG: grant_tag.step = KT_STEP_DIAG;
-      KT_CTX_PROD: grant_tag.step = KT_STEP_PROD;
-      default: grant_tag.step = KT_STEP_FACTOR;
+    grant_tag.step = grant_step;
+    top = IdxW'(layers[grant_ctx[SelW-1:0]] - 1'b1);
+    unique case (grant_step)
+      KT_STEP_FACTOR: grant_index = IdxW'(columns[grant_ctx[SelW-1:0]]);
+      KT_STEP_SUBST: grant_index = IdxW'(rows[grant_ctx[SelW-1:0]]);
+      KT_STEP_DIAG: grant_index = '0;
+      default: grant_index = index[grant_ctx[SelW-1:0]];
     endcase
+    grant_tag.index = grant_index;
+    grant_tag.rk = pivot_rk[grant_ctx[SelW-1:0]][grant_index];
 
-    unique case (grant_state)
-      KT_CTX_DIAG: begin
+    unique case (grant_step)
+      KT_STEP_DIAG: begin
         grant_k_first = '0;
-        grant_k_last = IdxW'(grant_layers - 5'd1);
+        grant_k_last = top;
         grant_mac = 1'b1;
       end
-      KT_CTX_PROD: begin
+      KT_STEP_PROD: begin
         grant_k_first = grant_index;
-        grant_k_last = IdxW'(grant_layers - 5'd1);
+        grant_k_last = top;
         grant_mac = 1'b1;
       end
       default: begin
@@ -291,6 +447,7 @@ module kt_chol_core
   always_ff @(posedge clk) begin
     if (grant_valid) begin
       seq_tag <= grant_tag;
+      seq_a_addr <= {buffer[grant_ctx[SelW-1:0]], grant_tag.index};
       seq_k <= grant_k_first;
       seq_k_last <= grant_k_last;
       seq_mac <= grant_mac;
@@ -327,14 +484,14 @@ module kt_chol_core
 
   kt_ram_1r1w #(
       .WIDTH($bits(kt_cm18_t) * Lanes),
-      .DEPTH(Depth)
+      .DEPTH(ADepth)
   ) u_a_ram (
       .clk    (clk),
       .rd_en  (a_rd_en),
-      .rd_addr(ram_addr({seq_tag.ctx, seq_tag.index})),
+      .rd_addr(seq_a_addr),
       .rd_data(a_word),
       .wr_en  (load_valid),
-      .wr_addr(ram_addr({load_ctx, load_row})),
+      .wr_addr({load_target, load_row}),
       .wr_data(load_data)
   );
 
@@ -434,8 +591,7 @@ module kt_chol_core
       .done_ctx  (factor_ctx),
       .done_fail (factor_fail),
       .done_index(factor_index),
-      .done_r    (factor_r),
-      .done_k    (factor_k)
+      .done_rk   (factor_rk)
   );
 
   kt_chol_subst u_subst (

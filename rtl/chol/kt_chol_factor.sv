@@ -17,20 +17,26 @@ module kt_chol_factor
     output logic         [  CtxIdW-1:0] done_ctx,
     output logic                        done_fail,
     output logic         [    IdxW-1:0] done_index,
-    output logic         [      RW-1:0] done_r,
-    output logic         [      KW-1:0] done_k
+    output logic         [     RkW-1:0] done_rk
 );
 
   localparam int FractionShift = 17;
-  localparam int DW = AccW + 1 - FractionShift;
-  localparam int ProdW = CW + RW + 1;
+  localparam int DW = AccW - FractionShift;
+  localparam int ShiftedW = CW + 5;  // column times 2^k
+  localparam int LowW = RW / 2;
+  localparam int PartW = ShiftedW + LowW + 1;
+  localparam int SumW = PartW + RW - LowW;
+  localparam int RoundedW = SumW - FractionShift;
   localparam int PivotMax = (1 << PivotW) - 1;
   localparam int MantMax = (1 << (KtMantW - 1)) - 1;
   localparam int LzcW = $clog2(PivotW + 1);
   localparam int SelW = (Contexts > 1) ? $clog2(Contexts) : 1;
 
   typedef logic signed [CW-1:0] column_t;
-  typedef logic signed [ProdW-1:0] prod_t;
+  typedef logic signed [ShiftedW-1:0] shifted_t;
+  typedef logic signed [PartW-1:0] part_t;
+  typedef logic signed [SumW-1:0] sum_t;
+  typedef logic signed [RoundedW-1:0] rounded_t;
 
   typedef struct packed {
     logic [CtxIdW-1:0] ctx;
@@ -42,12 +48,16 @@ module kt_chol_factor
 
   localparam int PivotTagW = $bits(pivot_tag_t);
 
-  // STAGE 1 ROUND THE COLUMN
-  // The rounded column waits per context while its pivot goes through the reciprocal square root.
-  column_t [1:0] column[Contexts][Lanes];
-  logic signed [DW-1:0] pivot1;
+  // STAGE 1 PIVOT TEST AND CLAMP
+  // The sums carry the rounding bias, so rounding them by 2^17 only drops bits.
+  column_t [1:0] column1[Lanes];
+  logic [PivotW-1:0] pivot1;
+  logic fail1;
   logic valid1;
+  // The step tag travels whole and synthesis drops the fields this stage does not use.
+  /* verilator lint_off UNUSEDSIGNAL */
   kt_chol_tag_t tag1;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -57,29 +67,48 @@ module kt_chol_factor
     end
   end
 
+  // A failed pivot still passes through with a legal input to keep the pipeline uniform.
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        column[in_tag.ctx[SelW-1:0]][lane][0] <= CW'(kt_rnd(
-            (AccW + 1)'(in_acc[lane].i), FractionShift
-        ));
-        column[in_tag.ctx[SelW-1:0]][lane][1] <= CW'(kt_rnd(
-            (AccW + 1)'(in_acc[lane].q), FractionShift
-        ));
+      logic signed [DW-1:0] pivot;
+      pivot = DW'(in_acc[in_tag.index].i >>> FractionShift);
+      fail1 <= pivot < DW'(KtPivotMin);
+      if (pivot < DW'(KtPivotMin)) begin
+        pivot1 <= PivotW'(1 << (PivotW - 1));
+      end else if (pivot > DW'(PivotMax)) begin
+        pivot1 <= PivotW'(PivotMax);
+      end else begin
+        pivot1 <= pivot[PivotW-1:0];
       end
-      pivot1 <= DW'(kt_rnd((AccW + 1)'(in_acc[in_tag.index].i), FractionShift));
-      tag1   <= in_tag;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        column1[lane][0] <= CW'(in_acc[lane].i >>> FractionShift);
+        column1[lane][1] <= CW'(in_acc[lane].q >>> FractionShift);
+      end
+      tag1 <= in_tag;
     end
   end
 
-  // STAGE 2 PIVOT TEST AND CLAMP
-  logic [PivotW-1:0] pivot2;
-  logic fail2;
+  // STAGE 2 NORMALIZE
+  // Smallest k with d 2^(1 + 2k) >= 2^16, from the bit count n of d: k = ceil((16 - n) / 2).
+  // The column waits per context, times 2^k, while its pivot goes through the reciprocal square
+  // root.
+  shifted_t [1:0] column[Contexts][Lanes];
+  logic [LzcW-1:0] zeros;
+  logic [LzcW-1:0] pivot_bits;
+  logic [KW-1:0] shift_k;
+  logic [RW-1:0] rsqrt_in;
   logic valid2;
-  // The step tag travels whole and synthesis drops the fields this stage does not use.
-  /* verilator lint_off UNUSEDSIGNAL */
-  kt_chol_tag_t tag2;
-  /* verilator lint_on UNUSEDSIGNAL */
+  pivot_tag_t tag2;
+
+  kt_lzc #(
+      .WIDTH(PivotW)
+  ) u_lzc (
+      .in_data(pivot1),
+      .count  (zeros)
+  );
+
+  assign pivot_bits = LzcW'(PivotW) - zeros;
+  assign shift_k = (pivot_bits >= LzcW'(16)) ? '0 : KW'((LzcW'(17) - pivot_bits) >> 1);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -89,65 +118,28 @@ module kt_chol_factor
     end
   end
 
-  // A failed pivot still passes through with a legal input to keep the pipeline uniform.
   always_ff @(posedge clk) begin
     if (valid1) begin
-      fail2 <= pivot1 < DW'(KtPivotMin);
-      if (pivot1 < DW'(KtPivotMin)) begin
-        pivot2 <= PivotW'(1 << (PivotW - 1));
-      end else if (pivot1 > DW'(PivotMax)) begin
-        pivot2 <= PivotW'(PivotMax);
-      end else begin
-        pivot2 <= pivot1[PivotW-1:0];
+      rsqrt_in <= RW'(pivot1) << (1 + 2 * shift_k);
+      for (int lane = 0; lane < Lanes; lane++) begin
+        for (int part = 0; part < 2; part++) begin
+          column[tag1.ctx[SelW-1:0]][lane][part] <= shifted_t'(column1[lane][part]) <<< shift_k;
+        end
       end
-      tag2 <= tag1;
+      tag2.ctx <= tag1.ctx;
+      tag2.index <= tag1.index;
+      tag2.layers <= tag1.layers;
+      tag2.k <= shift_k;
+      tag2.fail <= fail1;
     end
   end
 
-  // STAGE 3 NORMALIZE
-  // Smallest k with d 2^(1 + 2k) >= 2^16, from the bit count n of d: k = ceil((16 - n) / 2).
-  logic [LzcW-1:0] zeros;
-  logic [LzcW-1:0] pivot_bits;
-  logic [KW-1:0] shift_k;
-  logic [RW-1:0] rsqrt_in;
-  logic valid3;
-  pivot_tag_t tag3;
-
-  kt_lzc #(
-      .WIDTH(PivotW)
-  ) u_lzc (
-      .in_data(pivot2),
-      .count  (zeros)
-  );
-
-  assign pivot_bits = LzcW'(PivotW) - zeros;
-  assign shift_k = (pivot_bits >= LzcW'(16)) ? '0 : KW'((LzcW'(17) - pivot_bits) >> 1);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid3 <= 1'b0;
-    end else begin
-      valid3 <= valid2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid2) begin
-      rsqrt_in <= RW'(pivot2) << (1 + 2 * shift_k);
-      tag3.ctx <= tag2.ctx;
-      tag3.index <= tag2.index;
-      tag3.layers <= tag2.layers;
-      tag3.k <= shift_k;
-      tag3.fail <= fail2;
-    end
-  end
-
-  // STAGES 4 TO 9 RECIPROCAL SQUARE ROOT
+  // STAGES 3 TO 8 RECIPROCAL SQUARE ROOT
   logic rsqrt_valid;
   logic [PivotTagW-1:0] rsqrt_tag_in;
   logic [PivotTagW-1:0] rsqrt_tag;
   logic [RW-1:0] rsqrt_out;
-  pivot_tag_t tag9;
+  pivot_tag_t tag8;
 
   kt_rsqrt #(
       .TAG_WIDTH(PivotTagW)
@@ -155,7 +147,7 @@ module kt_chol_factor
       .clk      (clk),
       .rst_n    (rst_n),
       .en       (1'b1),
-      .in_valid (valid3),
+      .in_valid (valid2),
       .in_tag   (rsqrt_tag_in),
       .in_data  (rsqrt_in),
       .out_valid(rsqrt_valid),
@@ -163,20 +155,21 @@ module kt_chol_factor
       .out_data (rsqrt_out)
   );
 
-  assign rsqrt_tag_in = tag3;
-  assign tag9 = rsqrt_tag;
+  assign rsqrt_tag_in = tag2;
+  assign tag8 = rsqrt_tag;
 
-  // STAGE 10 SCALE
-  prod_t [1:0] scaled[Lanes];
-  logic valid10;
-  pivot_tag_t tag10;
-  logic [RW-1:0] r10;
+  // STAGE 9 PARTIAL PRODUCTS
+  // L_ij = sat(rnd(c r, 17 - k)) is formed as (c 2^k r + 2^16) / 2^17 with r split at bit 9.
+  part_t [1:0] part9[Lanes][2];  // [0] low half of r, [1] high half
+  logic valid9;
+  pivot_tag_t tag9;
+  logic [RkW-1:0] rk9;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid10 <= 1'b0;
+      valid9 <= 1'b0;
     end else begin
-      valid10 <= rsqrt_valid;
+      valid9 <= rsqrt_valid;
     end
   end
 
@@ -184,26 +177,60 @@ module kt_chol_factor
     if (rsqrt_valid) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         for (int part = 0; part < 2; part++) begin
-          scaled[lane][part] <= column[tag9.ctx[SelW-1:0]][lane][part] * $signed({1'b0, rsqrt_out});
+          part9[lane][part][0] <= column[tag8.ctx[SelW-1:0]][lane][part] * $signed(
+              {1'b0, rsqrt_out[LowW-1:0]}
+          );
+          part9[lane][part][1] <= column[tag8.ctx[SelW-1:0]][lane][part] * $signed(
+              {1'b0, rsqrt_out[RW-1:LowW]}
+          );
         end
       end
-      tag10 <= tag9;
-      r10   <= rsqrt_out;
+      tag9 <= tag8;
+      rk9  <= RkW'(rsqrt_out) << tag8.k;
     end
   end
 
-  // STAGE 11 ROUND AND SATURATE
+  // STAGE 10 SUM AND ROUND
+  rounded_t [1:0] rounded10[Lanes];
+  logic valid10;
+  // k is already folded into the products
+  /* verilator lint_off UNUSEDSIGNAL */
+  pivot_tag_t tag10;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RkW-1:0] rk10;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid10 <= 1'b0;
+    end else begin
+      valid10 <= valid9;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid9) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        for (int part = 0; part < 2; part++) begin
+          sum_t sum;
+          sum = (sum_t'(part9[lane][part][1]) <<< LowW) + sum_t'(part9[lane][part][0]) +
+              sum_t'(1 << (FractionShift - 1));
+          rounded10[lane][part] <= RoundedW'(sum >>> FractionShift);
+        end
+      end
+      tag10 <= tag9;
+      rk10  <= rk9;
+    end
+  end
+
+  // STAGE 11 SATURATE
   // Only rows below the diagonal are kept, since the diagonal of L is never stored.
-  function automatic logic signed [KtMantW-1:0] scale_round(input prod_t value,
-                                                            input logic [KW-1:0] k);
-    logic signed [AccW:0] rounded;
-    rounded = kt_rnd((AccW + 1)'(value), FractionShift - int'(k));
-    if (rounded > (AccW + 1)'(MantMax)) begin
+  function automatic logic signed [KtMantW-1:0] saturate(input rounded_t value);
+    if (value > RoundedW'(MantMax)) begin
       return KtMantW'(MantMax);
-    end else if (rounded < -(AccW + 1)'(MantMax)) begin
+    end else if (value < -RoundedW'(MantMax)) begin
       return -KtMantW'(MantMax);
     end
-    return KtMantW'(rounded);
+    return KtMantW'(value);
   endfunction
 
   always_ff @(posedge clk) begin
@@ -220,8 +247,8 @@ module kt_chol_factor
     if (valid10) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         if (IdxW'(lane) > tag10.index && 5'(lane) < tag10.layers) begin
-          l_wr_data[lane].i <= scale_round(scaled[lane][0], tag10.k);
-          l_wr_data[lane].q <= scale_round(scaled[lane][1], tag10.k);
+          l_wr_data[lane].i <= saturate(rounded10[lane][0]);
+          l_wr_data[lane].q <= saturate(rounded10[lane][1]);
         end else begin
           l_wr_data[lane] <= '0;
         end
@@ -230,8 +257,7 @@ module kt_chol_factor
       done_ctx <= tag10.ctx;
       done_fail <= tag10.fail;
       done_index <= tag10.index;
-      done_r <= r10;
-      done_k <= tag10.k;
+      done_rk <= rk10;
     end
   end
 

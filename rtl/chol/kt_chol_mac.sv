@@ -20,11 +20,13 @@ module kt_chol_mac
 
   localparam int ProdW = 2 * MW;
   localparam int TermW = ProdW + 1;
-  localparam int InitW = KtMantW + 18;
+  localparam int InitW = AccW - 16;
   localparam int LoadShift = 17;
+  localparam int LowW = MW / 2;  // low part of the second operand, unsigned
+  localparam int PartW = MW + LowW + 1;
 
   // named signed element types keep array selects signed
-  typedef logic signed [ProdW-1:0] prod_t;
+  typedef logic signed [PartW-1:0] part_t;
   typedef logic signed [TermW-1:0] term_t;
   typedef logic signed [InitW-1:0] init_t;
 
@@ -35,7 +37,29 @@ module kt_chol_mac
     return wide;
   endfunction
 
+  function automatic kt_cm26_t negate(input kt_cm26_t value);
+    kt_cm26_t negated;
+    negated.i = -value.i;
+    negated.q = -value.q;
+    return negated;
+  endfunction
+
+  // b = b_high 2^13 + b_low with b_low unsigned
+  function automatic part_t low_part(input logic signed [MW-1:0] a, input logic [LowW-1:0] b_low);
+    return part_t'(a) * $signed({1'b0, b_low});
+  endfunction
+
+  function automatic part_t high_part(input logic signed [MW-1:0] a,
+                                      input logic signed [MW-LowW-1:0] b_high);
+    return part_t'(a) * part_t'(b_high);
+  endfunction
+
   // STAGE 1 OPERANDS
+  // The factorization negates b and the substitution its second operand L_ik, so that their sums
+  // come out negated without a stage of their own. A step without terms multiplies by zero.
+  // The initial value carries the rounding bias of the tail: 2^16 for the factorization, 2^16 - 1
+  // for the negated substitution sum, and for a row of P half of 2^sx, less one where the entry
+  // is conjugated before and after rounding.
   kt_cm26_t [Lanes-1:0] a_next;
   kt_cm26_t [Lanes-1:0] b_next;
   init_t [1:0] init_next[Lanes];
@@ -46,19 +70,21 @@ module kt_chol_mac
   logic op_valid;
   logic op_first;
   logic op_last;
-  logic op_mac;
+  logic op_conj;
   kt_chol_tag_t op_tag;
 
   always_comb begin
+    init_t half;
+    half = init_t'(1) <<< (in_tag.sx - 1'b1);
     for (int lane = 0; lane < Lanes; lane++) begin
       unique case (in_tag.step)
         KT_STEP_FACTOR: begin
           a_next[lane] = widen(l_word[lane]);
-          b_next[lane] = widen(l_word[in_tag.index]);
+          b_next[lane] = negate(widen(l_word[in_tag.index]));
         end
         KT_STEP_SUBST: begin
           a_next[lane] = m_word[lane];
-          b_next[lane] = widen(l_word[in_tag.index]);
+          b_next[lane] = negate(widen(l_word[in_tag.index]));
         end
         KT_STEP_DIAG: begin
           a_next[lane] = m_word[lane];
@@ -69,16 +95,31 @@ module kt_chol_mac
           b_next[lane] = m_word[in_tag.index];
         end
       endcase
-
-      // conj(A'_ji) 2^17, plus the loading on the diagonal
-      init_next[lane] = '0;
-      if (in_tag.step == KT_STEP_FACTOR) begin
-        init_next[lane][0] = InitW'(a_word[lane].i) <<< LoadShift;
-        init_next[lane][1] = -(InitW'(a_word[lane].q) <<< LoadShift);
-        if (in_tag.loaded && (IdxW'(lane) == in_tag.index)) begin
-          init_next[lane][0] = init_next[lane][0] + (InitW'(KtLoading) <<< LoadShift);
-        end
+      if (!in_mac) begin
+        a_next[lane] = '0;
       end
+
+      unique case (in_tag.step)
+        KT_STEP_FACTOR: begin
+          // conj(A'_ji) 2^17, plus the loading on the diagonal
+          init_next[lane][0] = (init_t'(a_word[lane].i) <<< LoadShift) + init_t'(1 << 16);
+          init_next[lane][1] = -(init_t'(a_word[lane].q) <<< LoadShift) + init_t'(1 << 16);
+          if (in_tag.loaded && (IdxW'(lane) == in_tag.index)) begin
+            init_next[lane][0] = init_next[lane][0] + (init_t'(KtLoading) <<< LoadShift);
+          end
+        end
+        KT_STEP_SUBST: begin
+          init_next[lane][0] = init_t'((1 << 16) - 1);
+          init_next[lane][1] = init_t'((1 << 16) - 1);
+        end
+        KT_STEP_PROD: begin
+          init_next[lane][0] = half;
+          init_next[lane][1] = (IdxW'(lane) < in_tag.index) ? half - 1'b1 : half;
+        end
+        default: begin
+          init_next[lane] = '0;
+        end
+      endcase
     end
   end
 
@@ -96,47 +137,48 @@ module kt_chol_mac
     init_op <= init_next;
     op_first <= in_first;
     op_last <= in_last;
-    op_mac <= in_mac;
+    op_conj <= in_tag.step != KT_STEP_SUBST;
     op_tag <= in_tag;
   end
 
-  // STAGE 2 PRODUCTS
-  prod_t [3:0] prod[Lanes];
-  init_t [1:0] init_prod[Lanes];
-  logic prod_valid;
-  logic prod_first;
-  logic prod_last;
-  logic prod_mac;
-  logic prod_conj;
-  logic prod_negate;
-  kt_chol_tag_t prod_tag;
+  // STAGE 2 PARTIAL PRODUCTS
+  // Each 26 x 26 product is split at bit 13 of b into two 26 x 13 products.
+  part_t [1:0] part[Lanes][4];  // [0] a b_low, [1] a b_high
+  init_t [1:0] init_part[Lanes];
+  logic part_valid;
+  logic part_first;
+  logic part_last;
+  logic part_conj;
+  kt_chol_tag_t part_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      prod_valid <= 1'b0;
+      part_valid <= 1'b0;
     end else begin
-      prod_valid <= op_valid;
+      part_valid <= op_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      prod[lane][0] <= a_op[lane].i * b_op[lane].i;
-      prod[lane][1] <= a_op[lane].q * b_op[lane].q;
-      prod[lane][2] <= a_op[lane].q * b_op[lane].i;
-      prod[lane][3] <= a_op[lane].i * b_op[lane].q;
+      part[lane][0][0] <= low_part(a_op[lane].i, b_op[lane].i[LowW-1:0]);
+      part[lane][0][1] <= high_part(a_op[lane].i, b_op[lane].i[MW-1:LowW]);
+      part[lane][1][0] <= low_part(a_op[lane].q, b_op[lane].q[LowW-1:0]);
+      part[lane][1][1] <= high_part(a_op[lane].q, b_op[lane].q[MW-1:LowW]);
+      part[lane][2][0] <= low_part(a_op[lane].q, b_op[lane].i[LowW-1:0]);
+      part[lane][2][1] <= high_part(a_op[lane].q, b_op[lane].i[MW-1:LowW]);
+      part[lane][3][0] <= low_part(a_op[lane].i, b_op[lane].q[LowW-1:0]);
+      part[lane][3][1] <= high_part(a_op[lane].i, b_op[lane].q[MW-1:LowW]);
     end
-    init_prod <= init_op;
-    prod_first <= op_first;
-    prod_last <= op_last;
-    prod_mac <= op_mac;
-    prod_conj <= op_tag.step != KT_STEP_SUBST;
-    prod_negate <= op_tag.step == KT_STEP_FACTOR;
-    prod_tag <= op_tag;
+    init_part  <= init_op;
+    part_first <= op_first;
+    part_last  <= op_last;
+    part_conj  <= op_conj;
+    part_tag   <= op_tag;
   end
 
   // STAGE 3 COMPLEX TERM
-  // a b for substitution, a conj(b) otherwise, negated for the factorization
+  // a b for substitution, a conj(b) otherwise, as two adder levels
   term_t [1:0] term[Lanes];
   init_t [1:0] init_term[Lanes];
   logic term_valid;
@@ -144,39 +186,32 @@ module kt_chol_mac
   logic term_last;
   kt_chol_tag_t term_tag;
 
+  function automatic term_t product(input part_t [1:0] value);
+    return (term_t'(value[1]) <<< LowW) + term_t'(value[0]);
+  endfunction
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       term_valid <= 1'b0;
     end else begin
-      term_valid <= prod_valid;
+      term_valid <= part_valid;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      term_t real_part;
-      term_t imag_part;
-      if (prod_conj) begin
-        real_part = TermW'(prod[lane][0]) + TermW'(prod[lane][1]);
-        imag_part = TermW'(prod[lane][2]) - TermW'(prod[lane][3]);
+      if (part_conj) begin
+        term[lane][0] <= product(part[lane][0]) + product(part[lane][1]);
+        term[lane][1] <= product(part[lane][2]) - product(part[lane][3]);
       end else begin
-        real_part = TermW'(prod[lane][0]) - TermW'(prod[lane][1]);
-        imag_part = TermW'(prod[lane][2]) + TermW'(prod[lane][3]);
-      end
-      if (!prod_mac) begin
-        term[lane] <= '0;
-      end else if (prod_negate) begin
-        term[lane][0] <= -real_part;
-        term[lane][1] <= -imag_part;
-      end else begin
-        term[lane][0] <= real_part;
-        term[lane][1] <= imag_part;
+        term[lane][0] <= product(part[lane][0]) - product(part[lane][1]);
+        term[lane][1] <= product(part[lane][2]) + product(part[lane][3]);
       end
     end
-    init_term  <= init_prod;
-    term_first <= prod_first;
-    term_last  <= prod_last;
-    term_tag   <= prod_tag;
+    init_term  <= init_part;
+    term_first <= part_first;
+    term_last  <= part_last;
+    term_tag   <= part_tag;
   end
 
   // STAGE 4 ACCUMULATE

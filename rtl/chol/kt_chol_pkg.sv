@@ -15,9 +15,16 @@ package kt_chol_pkg;
   localparam int CW = 25;  // factorization column before scaling
   localparam int SW = 31;  // substitution sum after rounding
   localparam int RW = 18;  // reciprocal square root, Q1.17
+  localparam int RkW = RW + 5;  // r 2^k, the diagonal of M
   localparam int KW = 3;  // pivot normalization shift k, 0 to 5
   localparam int SxW = 6;  // inverse rounding shift sx, 18 to 39
   localparam int PivotW = 17;  // clamped pivot d
+
+  // PIPELINE DEPTHS
+  // in cycles from the first stage to the registered result, which the step timing relies on
+  localparam int MacLatency = 4;  // lane operands to accumulated sum
+  localparam int FactorLatency = 11;  // sum to column of L and pivot
+  localparam int SubstLatency = 3;  // sum to row of M
 
   typedef struct packed {
     logic signed [MW-1:0] q;
@@ -45,18 +52,8 @@ package kt_chol_pkg;
     logic [IdxW-1:0]   index;   // j or i
     logic [4:0]        layers;
     logic              loaded;
-    logic [RW-1:0]     r;       // r_i of the substituted row
-    logic [KW-1:0]     k;       // k_i of the substituted row
+    logic [RkW-1:0]    rk;      // r_i 2^k_i of the substituted row
     logic [SxW-1:0]    sx;
   } kt_chol_tag_t;
-
-  // HELPERS
-  // round half up by a constant or variable shift of at least one bit
-  function automatic logic signed [AccW:0] kt_rnd(input logic signed [AccW:0] value,
-                                                  input int unsigned shift);
-    logic signed [AccW:0] half;
-    half = (AccW + 1)'(1) <<< (shift - 1);
-    return (value + half) >>> shift;
-  endfunction
 
 endpackage

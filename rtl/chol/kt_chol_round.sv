@@ -22,7 +22,10 @@ module kt_chol_round
   localparam int MantMax = (1 << (KtMantW - 1)) - 1;
   localparam int LzcW = $clog2(AccW + 1);
 
-  typedef logic signed [AccW:0] wide_t;
+  localparam int MinShift = 18;  // sx is at least 18
+  localparam int ShiftedW = AccW - MinShift;
+
+  typedef logic signed [ShiftedW-1:0] shifted_t;
 
   // DIAGONAL
   // P = M^H M is a Gram matrix, so |Re P_ij| and |Im P_ij| never exceed max(P_ii, P_jj) and the
@@ -76,10 +79,11 @@ module kt_chol_round
     end
   end
 
-  // ROW STAGE 1 ADD HALF
-  // Entries left of the diagonal are P_ij = conj(P_ji). They are conjugated before and after
-  // rounding so that X_ij is exactly conj(X_ji).
-  wide_t [1:0] biased[Lanes];
+  // ROW STAGE 1 SHIFT
+  // The sums carry half of 2^sx, less one left of the diagonal, where the entries are
+  // P_ij = conj(P_ji). Shifting the imaginary part there equals conjugating before and after
+  // rounding, so that X_ij is exactly conj(X_ji).
+  shifted_t [1:0] shifted[Lanes];
   logic row_valid1;
   // The step tag travels whole and synthesis drops the fields this stage does not use.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -97,22 +101,18 @@ module kt_chol_round
   always_ff @(posedge clk) begin
     if (in_valid && in_tag.step == KT_STEP_PROD) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        wide_t half;
-        wide_t imag;
-        half = wide_t'(1) <<< (in_tag.sx - 1);
-        imag = (IdxW'(lane) < in_tag.index) ? -wide_t'(in_acc[lane].q) : wide_t'(in_acc[lane].q);
-        biased[lane][0] <= wide_t'(in_acc[lane].i) + half;
-        biased[lane][1] <= imag + half;
+        shifted[lane][0] <= ShiftedW'(in_acc[lane].i >>> in_tag.sx);
+        shifted[lane][1] <= ShiftedW'(in_acc[lane].q >>> in_tag.sx);
       end
       row_tag1 <= in_tag;
     end
   end
 
-  // ROW STAGE 2 SHIFT AND SATURATE
-  function automatic logic signed [KtMantW-1:0] saturate(input wide_t value);
-    if (value > wide_t'(MantMax)) begin
+  // ROW STAGE 2 SATURATE
+  function automatic logic signed [KtMantW-1:0] saturate(input shifted_t value);
+    if (value > ShiftedW'(MantMax)) begin
       return KtMantW'(MantMax);
-    end else if (value < -wide_t'(MantMax)) begin
+    end else if (value < -ShiftedW'(MantMax)) begin
       return -KtMantW'(MantMax);
     end
     return KtMantW'(value);
@@ -131,11 +131,9 @@ module kt_chol_round
   always_ff @(posedge clk) begin
     if (row_valid1) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        logic signed [KtMantW-1:0] imag;
-        imag = saturate(biased[lane][1] >>> row_tag1.sx);
         if (5'(lane) < row_tag1.layers) begin
-          x_wr_data[lane].i <= saturate(biased[lane][0] >>> row_tag1.sx);
-          x_wr_data[lane].q <= (IdxW'(lane) < row_tag1.index) ? -imag : imag;
+          x_wr_data[lane].i <= saturate(shifted[lane][0]);
+          x_wr_data[lane].q <= saturate(shifted[lane][1]);
         end else begin
           x_wr_data[lane] <= '0;
         end

@@ -1,6 +1,5 @@
 // Scaling and overflow test of one row of M = L^-1.
 module kt_chol_subst
-  import kt_pkg::*;
   import kt_chol_pkg::*;
 (
     input  logic                        clk,
@@ -17,15 +16,20 @@ module kt_chol_subst
 );
 
   localparam int FractionShift = 17;
-  localparam int ProdW = SW + RW + 1;
-  localparam int RowW = ProdW - 10;  // rounded by at least 12 bits, sign kept
+  localparam int LowW = RkW / 2 + 1;
+  localparam int PartW = SW + LowW + 1;
+  localparam int SumW = SW + RkW + 1;
+  localparam int RowW = SumW - FractionShift;
 
   typedef logic signed [SW-1:0] sum_t;
-  typedef logic signed [ProdW-1:0] prod_t;
+  typedef logic signed [PartW-1:0] part_t;
+  typedef logic signed [SumW-1:0] wide_t;
   typedef logic signed [RowW-1:0] row_t;
 
-  // STAGE 1 ROUND THE SUM
-  sum_t [1:0] sum1[Lanes];
+  // STAGE 1 PARTIAL PRODUCTS
+  // The sum arrives negated and biased by 2^16 - 1, so that shifting it gives -s, and
+  // M_ij = -rnd(s r_i, 17 - k_i) is (-s r_i 2^k_i + 2^16 - 1) / 2^17 rounded down.
+  part_t [1:0] part1[Lanes][2];  // [0] low half of r 2^k, [1] high half
   logic valid1;
   kt_chol_tag_t tag1;
 
@@ -40,17 +44,25 @@ module kt_chol_subst
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        sum1[lane][0] <= SW'(kt_rnd((AccW + 1)'(in_acc[lane].i), FractionShift));
-        sum1[lane][1] <= SW'(kt_rnd((AccW + 1)'(in_acc[lane].q), FractionShift));
+        sum_t sum[2];
+        sum[0] = SW'(in_acc[lane].i >>> FractionShift);
+        sum[1] = SW'(in_acc[lane].q >>> FractionShift);
+        for (int part = 0; part < 2; part++) begin
+          part1[lane][part][0] <= sum[part] * $signed({1'b0, in_tag.rk[LowW-1:0]});
+          part1[lane][part][1] <= sum[part] * $signed({1'b0, in_tag.rk[RkW-1:LowW]});
+        end
       end
       tag1 <= in_tag;
     end
   end
 
-  // STAGE 2 TIMES r_i
-  prod_t [1:0] prod2[Lanes];
+  // STAGE 2 SUM AND ROUND
+  row_t [1:0] row2[Lanes];
   logic valid2;
+  // The step tag travels whole and synthesis drops the fields this stage does not use.
+  /* verilator lint_off UNUSEDSIGNAL */
   kt_chol_tag_t tag2;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -64,75 +76,54 @@ module kt_chol_subst
     if (valid1) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         for (int part = 0; part < 2; part++) begin
-          prod2[lane][part] <= sum1[lane][part] * $signed({1'b0, tag1.r});
+          wide_t sum;
+          sum = (wide_t'(part1[lane][part][1]) <<< LowW) + wide_t'(part1[lane][part][0]) +
+              wide_t'((1 << (FractionShift - 1)) - 1);
+          row2[lane][part] <= RowW'(sum >>> FractionShift);
         end
       end
       tag2 <= tag1;
     end
   end
 
-  // STAGE 3 ROUND, NEGATE AND RANGE TEST
-  row_t [1:0] row3[Lanes];
-  logic [Lanes-1:0] over3;
-  logic valid3;
-  // The step tag travels whole and synthesis drops the fields this stage does not use.
-  /* verilator lint_off UNUSEDSIGNAL */
-  kt_chol_tag_t tag3;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // STAGE 3 RANGE TEST AND ROW i
+  // M_ii = r_i 2^k_i sits on the diagonal and the entries right of it are zero.
+  logic [Lanes-1:0] over;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      over[lane] = (IdxW'(lane) < tag2.index) &&
+          (row2[lane][0] > RowW'(MMax) || row2[lane][0] < -RowW'(MMax) ||
+           row2[lane][1] > RowW'(MMax) || row2[lane][1] < -RowW'(MMax));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid3 <= 1'b0;
+      m_wr_en <= 1'b0;
+      done_valid <= 1'b0;
     end else begin
-      valid3 <= valid2;
+      m_wr_en <= valid2 && (over == '0);
+      done_valid <= valid2;
     end
   end
 
   always_ff @(posedge clk) begin
     if (valid2) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        logic over;
-        over = 1'b0;
-        for (int part = 0; part < 2; part++) begin
-          row_t value;
-          value = -RowW'(kt_rnd((AccW + 1)'(prod2[lane][part]), FractionShift - int'(tag2.k)));
-          row3[lane][part] <= value;
-          over = over || (value > RowW'(MMax)) || (value < -RowW'(MMax));
-        end
-        over3[lane] <= over && (IdxW'(lane) < tag2.index);
-      end
-      tag3 <= tag2;
-    end
-  end
-
-  // STAGE 4 ASSEMBLE ROW i
-  // M_ii = r_i 2^k_i sits on the diagonal and the entries right of it are zero.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      m_wr_en <= 1'b0;
-      done_valid <= 1'b0;
-    end else begin
-      m_wr_en <= valid3 && (over3 == '0);
-      done_valid <= valid3;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid3) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (IdxW'(lane) < tag3.index) begin
-          m_wr_data[lane].i <= MW'(row3[lane][0]);
-          m_wr_data[lane].q <= MW'(row3[lane][1]);
-        end else if (IdxW'(lane) == tag3.index) begin
-          m_wr_data[lane].i <= MW'(tag3.r) << tag3.k;
+        if (IdxW'(lane) < tag2.index) begin
+          m_wr_data[lane].i <= MW'(row2[lane][0]);
+          m_wr_data[lane].q <= MW'(row2[lane][1]);
+        end else if (IdxW'(lane) == tag2.index) begin
+          m_wr_data[lane].i <= MW'(tag2.rk);
           m_wr_data[lane].q <= '0;
         end else begin
           m_wr_data[lane] <= '0;
         end
       end
-      m_wr_addr <= {tag3.ctx, tag3.index};
-      done_ctx  <= tag3.ctx;
-      done_fail <= over3 != '0;
+      m_wr_addr <= {tag2.ctx, tag2.index};
+      done_ctx  <= tag2.ctx;
+      done_fail <= over != '0;
     end
   end
 
