@@ -6,7 +6,6 @@ Every open item of the block stands here, one line and a reason each. Tests list
 Failing tests
 -------------
 
-- Test ``chol_rate`` fails: the Cholesky engine sustains 93.2 cycles per 16x16 inverse against the 82 the architecture gives it (26.9 per 8x8 against 33, which passes).
 - Test ``top_smoke_fourstate`` fails: in the four-state simulator the Cholesky engine passes unknown values from unwritten context storage into the reciprocal square root, its checker fires and the first job never completes. Verilator's random initial values hide this.
 
 Missing features

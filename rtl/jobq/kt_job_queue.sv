@@ -267,6 +267,12 @@ module kt_job_queue
         end
       end
 
+      // a new ring starts at index 0, and the block is idle whenever the ring changes
+      if (regs.ring_reset) begin
+        fetch_idx_q <= '0;
+        cons_idx_q  <= '0;
+      end
+
       if (done.valid) begin
         state_q[done.tag] <= CtxFree;
         err_q[done.tag] <= '0;

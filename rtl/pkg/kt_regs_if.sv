@@ -5,6 +5,7 @@ interface kt_regs_if;
   // CONTROL
   logic                      enable;
   logic                      halt_clear;  // one-cycle pulse
+  logic                      ring_reset;  // one-cycle pulse, ring moved or resized
   logic     [   KtAddrW-1:8] ring_base;
   logic     [          12:0] ring_size;
   logic     [KtRingIdxW-1:0] prod_idx;
@@ -29,12 +30,12 @@ interface kt_regs_if;
   logic     [   KtAddrW-1:0] log_addr;
 
   modport regs(
-      output enable, halt_clear, ring_base, ring_size, prod_idx, timeout,
+      output enable, halt_clear, ring_reset, ring_base, ring_size, prod_idx, timeout,
       input cons_idx, busy, halted,
                ev_done, ev_job_error, ev_fatal, log_valid, log_code, log_detail, log_tag, log_job_id, log_addr
   );
   modport queue(
-      input enable, halt_clear, ring_base, ring_size, prod_idx, timeout,
+      input enable, halt_clear, ring_reset, ring_base, ring_size, prod_idx, timeout,
       output cons_idx, busy, halted,
                 ev_done, ev_job_error, ev_fatal, log_valid, log_code, log_detail, log_tag, log_job_id, log_addr
   );
