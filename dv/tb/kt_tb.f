@@ -1,5 +1,6 @@
 -f rtl/kt_mud.f
 -f rtl/kt_mud_chk.f
+-f dv/formal/kt_formal_chk.f
 +incdir+dv/model
 +incdir+dv/tb
 dv/tb/kt_tb_pkg.sv
