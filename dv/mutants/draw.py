@@ -30,6 +30,26 @@ CONTROL_WORDS = re.compile(
 
 SKIP_FILES = re.compile(r"(_chk|_binds|_table|_pkg)\.sv$")
 
+# The test that each RTL file's mutants run against: a unit's own test, or a top-level test.
+TESTS = [
+    ("rtl/regs/", "top_regs"),
+    ("rtl/jobq/", "top_errors"),
+    ("rtl/dma/kt_dma_rd", "dma_rd"),
+    ("rtl/dma/kt_dma_wr", "dma_wr"),
+    ("rtl/dma/", "dma_fetch"),
+    ("rtl/ingress/", "ingress"),
+    ("rtl/gram/", "gram"),
+    ("rtl/sched/", "sched"),
+    ("rtl/chol/", "chol"),
+    ("rtl/sme/", "sme"),
+    ("rtl/demap/", "demap"),
+    ("rtl/pack/", "pack"),
+]
+
+
+def test_for(path):
+    return next(test for prefix, test in TESTS if path.startswith(prefix))
+
 
 def candidate_lines(units):
     rows = []
@@ -93,7 +113,7 @@ def main():
             table.write("# id\tfile\tline\tkind\toperator\ttest\told\tnew\n")
         for index, (path, number, text, kind) in enumerate(drawn):
             name, new = mutate(text, index)
-            table.write(f"m{next_id:02d}\t{path}\t{number}\t{kind}\t{name}\tTEST\t{text.strip()}\t{new.strip()}\n")
+            table.write(f"m{next_id:02d}\t{path}\t{number}\t{kind}\t{name}\t{test_for(path)}\t{text.strip()}\t{new.strip()}\n")
             next_id += 1
 
 
