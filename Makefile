@@ -43,6 +43,14 @@ lint-min:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_MIN_F) -f $(CHK_F) --top-module kt_mud
 	slang --top kt_mud -f $(RTL_MIN_F) -f $(CHK_F) $(SLANG_FLAGS)
 
+# MUTANTS
+# Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the tree.
+.PHONY: mutants
+mutants:
+	python3 dv/mutants/run.py --work $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS)
+
+MUTANT_JOBS ?= 4
+
 check-tools: tools-check
 	@for tool in $(VERILATOR) slang python3 g++; do command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
 

@@ -180,7 +180,7 @@ The registers are 32 bits wide at word addresses. A write honours ``PSTRB``. An 
      - RO
      - status records with a code other than OK
 
-``irq`` is high while any bit of ``IRQ_STATUS`` and its enable are both set. ``RING_BASE_*`` and ``RING_SIZE`` accept writes only while ``ENABLE`` is low and ``STAT.BUSY`` is low; a write at another time returns ``PSLVERR`` and changes nothing. An accepted write of any of them sets ``PROD_IDX`` and ``CONS_IDX`` to zero, so a new or resized ring starts empty at index 0. A write of ``PROD_IDX`` at or above ``RING_SIZE``, of ``RING_SIZE`` outside 2 to 4096, or of zero to ``TIMEOUT`` returns ``PSLVERR`` and changes nothing. Bits outside the fields are ignored on write and read as zero. An empty error log reads zero in every entry field.
+``irq`` is high while any bit of ``IRQ_STATUS`` and its enable are both set. ``RING_BASE_*`` and ``RING_SIZE`` accept writes only while ``ENABLE`` is low and ``STAT.BUSY`` is low; a write at another time returns ``PSLVERR`` and changes nothing. An accepted write of ``RING_SIZE`` sets ``PROD_IDX`` and ``CONS_IDX`` to zero, so a resized ring starts empty at index 0. A write of ``PROD_IDX`` at or above ``RING_SIZE``, of ``RING_SIZE`` outside 2 to 4096, or of zero to ``TIMEOUT`` returns ``PSLVERR`` and changes nothing. Bits outside the fields are ignored on write and read as zero. An empty error log reads zero in every entry field.
 
 Descriptor ring
 ---------------

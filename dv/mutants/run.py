@@ -48,7 +48,7 @@ def run(row, work, timeout):
     if not apply(tree, row):
         return row, "line gone", ""
     try:
-        result = subprocess.run(["make", "-s", "BUILD_DIR=build", "JOBS=1", f"test-{row['test']}"], cwd=tree,
+        result = subprocess.run(["make", "-s", "BUILD_DIR=build", "JOBS=2", f"test-{row['test']}"], cwd=tree,
                                 capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return row, "no verdict (wall-clock time-out)", ""

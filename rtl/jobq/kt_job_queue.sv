@@ -267,7 +267,7 @@ module kt_job_queue
         end
       end
 
-      // a new ring starts at index 0, and the block is idle whenever the ring changes
+      // a resized ring starts at index 0, and the block is idle whenever the size changes
       if (regs.ring_reset) begin
         fetch_idx_q <= '0;
         cons_idx_q  <= '0;

@@ -5,7 +5,7 @@ interface kt_regs_if;
   // CONTROL
   logic                      enable;
   logic                      halt_clear;  // one-cycle pulse
-  logic                      ring_reset;  // one-cycle pulse, ring moved or resized
+  logic                      ring_reset;  // one-cycle pulse, ring resized
   logic     [   KtAddrW-1:8] ring_base;
   logic     [          12:0] ring_size;
   logic     [KtRingIdxW-1:0] prod_idx;

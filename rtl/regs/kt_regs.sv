@@ -219,14 +219,8 @@ module kt_regs
     end else if (do_write) begin
       unique case (addr)
         AddrCtrl: if (apb_pstrb[0]) enable_q <= apb_pwdata[0];
-        AddrRingBaseLo: begin
-          ring_lo_q  <= ring_lo_next[31:8];
-          prod_idx_q <= '0;
-        end
-        AddrRingBaseHi: begin
-          ring_hi_q  <= ring_hi_next[7:0];
-          prod_idx_q <= '0;
-        end
+        AddrRingBaseLo: ring_lo_q <= ring_lo_next[31:8];
+        AddrRingBaseHi: ring_hi_q <= ring_hi_next[7:0];
         AddrRingSize: begin
           ring_size_q <= ring_size_next[12:0];
           prod_idx_q  <= '0;
@@ -240,8 +234,7 @@ module kt_regs
   end
 
   assign regs.enable = enable_q;
-  assign regs.ring_reset = do_write && ((addr == AddrRingBaseLo) || (addr == AddrRingBaseHi) ||
-      (addr == AddrRingSize));
+  assign regs.ring_reset = do_write && (addr == AddrRingSize);
   assign regs.halt_clear = do_write && (addr == AddrCtrl) && apb_pstrb[0] && apb_pwdata[1];
   assign regs.ring_base = {ring_hi_q, ring_lo_q};
   assign regs.ring_size = ring_size_q;
