@@ -41,8 +41,8 @@ module kt_rd_arb_chk #(
   logic first_rsp_same;
   logic second_rsp_same;
 
-  assign first_rsp_same = first_rsp_valid == merged_rsp_valid && first_rsp == merged_rsp;
-  assign second_rsp_same = second_rsp_valid == merged_rsp_valid && second_rsp == merged_rsp;
+  assign first_rsp_same = first_rsp_valid === merged_rsp_valid && first_rsp === merged_rsp;
+  assign second_rsp_same = second_rsp_valid === merged_rsp_valid && second_rsp === merged_rsp;
   assign first_taken  = first_valid && first_ready;
   assign second_taken = second_valid && second_ready;
   assign stall_long   = merged_valid && !merged_ready && stall_run >= StallLimit;
