@@ -23,6 +23,7 @@ include $(wildcard dv/model/tests.mk)
 include $(wildcard dv/tb/tests.mk)
 include $(wildcard dv/tests/tests.mk)
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 test:
 	python3 dv/run_tests.py --build $(BUILD_DIR) $(UNIT_TESTS) $(TOP_TESTS)

@@ -1,0 +1,43 @@
+# COVERAGE
+COV_DIR             := $(BUILD_DIR)/coverage
+COV_TESTS           ?= $(TOP_TESTS) $(UNIT_TESTS)
+COV_MIN             ?= 90
+VERILATOR_COVERAGE  ?= verilator_coverage
+COV_VERILATOR_FLAGS := $(VERILATOR_FLAGS) --coverage-line --coverage-user
+
+# Tests that never end a simulation with $finish, so they can write no coverage data:
+# model_selftest is plain C++, and every run of bfm_checker_faults is meant to stop on an assertion.
+COV_NO_DATA := model_selftest bfm_checker_faults
+
+# The top-level tests share one testbench build, so they run one after another in a single
+# recipe. Every unit test gets its own build folder, because some share one in the normal run
+# (chol and chol_rate).
+COV_TOP  := $(filter $(TOP_TESTS),$(COV_TESTS))
+COV_UNIT := $(filter-out $(TOP_TESTS),$(COV_TESTS))
+COV_RUNS := $(if $(COV_TOP),cov-run-top) $(addprefix cov-run-,$(COV_UNIT))
+
+# RUN ONE TEST
+# The run option gets a fresh file name from mktemp for every simulator run, because one test
+# rule can run the simulator several times. The $ is doubled once more so that the test rule
+# hands the command substitution on to its own shell.
+define cov_run
+rm -rf $(COV_DIR)/data/$(1); mkdir -p $(COV_DIR)/data/$(1) $(COV_DIR)/$(2); start=$$(date +%s); \
+$(MAKE) -s BUILD_DIR=$(COV_DIR)/$(2) 'VERILATOR_FLAGS=$(COV_VERILATOR_FLAGS)' \
+    'VERILATOR_RUN=$(VERILATOR_RUN) +verilator+coverage+file+$$$$(mktemp $(abspath $(COV_DIR))/data/$(1)/run.XXXXXX)' \
+    test-$(1) > $(COV_DIR)/data/$(1)/test.log 2>&1; \
+status=$$?; echo $$status > $(COV_DIR)/data/$(1)/status; \
+if [ $$status = 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
+printf '%-6s %-28s %6d s  %s\n' $$verdict $(1) $$(($$(date +%s) - start)) $(COV_DIR)/data/$(1)/test.log
+endef
+
+.PHONY: coverage $(COV_RUNS)
+
+coverage: $(COV_RUNS)
+	python3 dv/coverage/report.py --dir $(COV_DIR) --min $(COV_MIN) --tool $(VERILATOR_COVERAGE) \
+	    --no-data '$(COV_NO_DATA)' $(COV_TESTS)
+
+cov-run-top:
+	@$(foreach test,$(COV_TOP),$(call cov_run,$(test),top);)
+
+$(addprefix cov-run-,$(COV_UNIT)): cov-run-%:
+	@$(call cov_run,$*,unit/$*)
