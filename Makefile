@@ -12,6 +12,9 @@ VERILATOR_FLAGS := --binary --timing --assert -j $(JOBS) --x-assign unique --x-i
                    -Wno-fatal -Wno-lint -Wno-style
 VERILATOR_RUN   := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
+# test rules put their Verilator output folders inside it
+$(shell mkdir -p $(BUILD_DIR))
+
 UNIT_TESTS :=
 TOP_TESTS  :=
 

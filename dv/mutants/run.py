@@ -11,7 +11,8 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 COPIED = ["rtl", "dv", "tools", "Makefile"]
-BUILD_ERROR = re.compile(r"%Error: Exiting due to|error: |Error \d+ \(ignored\)|No rule to make target")
+# A kill needs evidence that the simulation ran and failed, not that the build broke.
+RAN = re.compile(r"^\[\d+\] |^\[tb\] |Verilator: \$finish|Assertion failed", re.M)
 
 
 def rows():
@@ -56,9 +57,9 @@ def run(row, work, timeout):
     (work / f"{row['id']}.log").write_text(log)
     if result.returncode == 0:
         return row, "survived", log
-    if BUILD_ERROR.search(log) and "Assertion failed" not in log and "FAIL" not in log:
-        return row, "build error", log
-    return row, "killed", log
+    if RAN.search(log):
+        return row, "killed", log
+    return row, "build error", log
 
 
 def main():

@@ -212,6 +212,21 @@
     close_batch();
   endtask
 
+  // An abort late in a 16-layer job, while many of its subcarriers are in the Cholesky engine,
+  // followed by five more jobs, so the fifth reuses the aborted job's context tag.
+  task automatic abort_reuse_phase();
+    kt_tb_job j = new_job(32, 16, 6);
+    addr_t at = j.get_addr('h38) + addr_t'(2 * j.word['h40/4] + 48 * 32 * 4 + 64);
+    $display("[tb] read error on a late tile at %h, then five jobs across the aborted tag", at);
+    add_error(at, at, 0, 1);
+    submit(j);
+    for (int n = 0; n < 5; n++) submit(new_job(32, 16, 2));
+    doorbell();
+    arm_watchdog(0);
+    close_batch();
+    clear_errors();
+  endtask
+
   task automatic test_errors();
     set_memory(50, 50, 5, 1);
     configure(40'h00_0123_4500 & ~40'hff, 8, 65536);
@@ -221,6 +236,7 @@
     read_error_phase(2, 1);
     timeout_phase();
     write_error_phase();
+    abort_reuse_phase();
 
     // every descriptor check, then the parts not built, each followed by a healthy job
     for (int detail = 1; detail <= 13; detail++) begin
