@@ -233,12 +233,14 @@ module kt_chol_factor
     return KtMantW'(value);
   endfunction
 
+  // A failed column is written too. The next column of its attempt may already be issued and
+  // reads this word last, so it must hold a known value until the retry rewrites it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       l_wr_en <= 1'b0;
       done_valid <= 1'b0;
     end else begin
-      l_wr_en <= valid10 && !tag10.fail;
+      l_wr_en <= valid10;
       done_valid <= valid10;
     end
   end

@@ -56,7 +56,8 @@ module kt_chol_mac
 
   // STAGE 1 OPERANDS
   // The factorization negates b and the substitution its second operand L_ik, so that their sums
-  // come out negated without a stage of their own. A step without terms multiplies by zero.
+  // come out negated without a stage of their own. A step without terms zeroes both operands,
+  // since the word it reads may not have been written yet.
   // The initial value carries the rounding bias of the tail: 2^16 for the factorization, 2^16 - 1
   // for the negated substitution sum, and for a row of P half of 2^sx, less one where the entry
   // is conjugated before and after rounding.
@@ -97,6 +98,7 @@ module kt_chol_mac
       endcase
       if (!in_mac) begin
         a_next[lane] = '0;
+        b_next[lane] = '0;
       end
 
       unique case (in_tag.step)

@@ -98,12 +98,14 @@ module kt_chol_subst
     end
   end
 
+  // A row out of range is written too, wrapped, since a later row or the diagonal of the same
+  // attempt may already be issued and read it before the retry rewrites it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       m_wr_en <= 1'b0;
       done_valid <= 1'b0;
     end else begin
-      m_wr_en <= valid2 && (over == '0);
+      m_wr_en <= valid2;
       done_valid <= valid2;
     end
   end

@@ -403,11 +403,20 @@ module kt_dma_rd
   assign err.addr   = err_addr;
 
   // BUSY PER TAG
-  // A timed-out burst no longer holds its job, although its ID stays reserved.
+  // A timed-out burst no longer holds its job, although its ID stays reserved. Each tag is
+  // indexed only under its valid, so that a route never written cannot make the mask unknown.
   always_comb begin
-    busy_tag = (KtTags'(split_valid) << split_route.tag) | (KtTags'(rsp_valid) << rsp_route.tag);
+    busy_tag = '0;
+    if (split_valid) begin
+      busy_tag[split_route.tag] = 1'b1;
+    end
+    if (rsp_valid) begin
+      busy_tag[rsp_route.tag] = 1'b1;
+    end
     for (int unsigned i = 0; i < Ids; i++) begin
-      busy_tag |= KtTags'(id_valid[i] && !id_done[i] && !id_late[i]) << id_burst[i].route.tag;
+      if (id_valid[i] && !id_done[i] && !id_late[i]) begin
+        busy_tag[id_burst[i].route.tag] = 1'b1;
+      end
     end
   end
 

@@ -258,7 +258,10 @@ module kt_tile_fetch
 
   // BUSY PER TAG
   always_comb begin
-    busy_tag = KtTags'(state != StIdle) << job_tag;
+    busy_tag = '0;
+    if (state != StIdle) begin
+      busy_tag[job_tag] = 1'b1;
+    end
   end
 
 endmodule

@@ -224,7 +224,10 @@ module kt_pack_stat
     line_new.tag  = tag_q;
     line_new.addr = addr_q;
     for (int entry = 0; entry < PackLineEntries; entry++) begin
-      line_new.data[EntryW*entry+:EntryW] = (4'(entry) == entry_q) ? rec.fault : line_q[entry];
+      // entries past the line's end go out as zero under strobe-off, never as stale words
+      if (4'(entry) == entry_q) line_new.data[EntryW*entry+:EntryW] = rec.fault;
+      else if (4'(entry) < entry_q) line_new.data[EntryW*entry+:EntryW] = line_q[entry];
+      else line_new.data[EntryW*entry+:EntryW] = '0;
       line_new.entries[entry] = (4'(entry) <= entry_q);
     end
   end
