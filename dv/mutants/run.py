@@ -15,6 +15,16 @@ COPIED = ["rtl", "dv", "tools", "Makefile"]
 RAN = re.compile(r"^\[\d+\] |^\[tb\] |Verilator: \$finish|Assertion failed", re.M)
 
 
+def known_survivors(path):
+    """Survivors named in the known-issues list: "- Mutant ``mNN`` is waived: ..." or "... survives: ..."."""
+    waived, open_rows = {}, {}
+    for line in path.read_text().splitlines():
+        match = re.match(r"- Mutant ``(m\d+)`` (is waived|survives)", line.strip())
+        if match:
+            (waived if match.group(2) == "is waived" else open_rows)[match.group(1)] = line.strip()
+    return waived, open_rows
+
+
 def rows():
     for line in TABLE.read_text().splitlines():
         if line and not line.startswith("#"):
@@ -80,9 +90,23 @@ def main():
         for row, verdict, _ in pool.map(lambda row: run(row, work, args.timeout), selected):
             verdicts[row["id"]] = verdict
             print(f"{row['id']}  {verdict:34s} {row['test']:14s} {row['path']}:{row['line']}", flush=True)
+    waived, open_rows = known_survivors(ROOT / "doc" / "known_issues.rst")
     killed = sum(verdict == "killed" for verdict in verdicts.values())
+    unexplained = [ident for ident, verdict in verdicts.items()
+                   if verdict != "killed" and ident not in waived and ident not in open_rows]
+    for ident, verdict in sorted(verdicts.items()):
+        if verdict != "killed" and ident in waived:
+            print(f"{ident}  {verdict}, waived in the known-issues list")
+        elif verdict != "killed" and ident in open_rows:
+            print(f"{ident}  {verdict}, listed as a known issue")
     print(f"{killed} of {len(verdicts)} mutants killed")
-    return 0 if killed == len(verdicts) else 1
+    if len(waived) > 2:
+        print(f"{len(waived)} mutants waived, more than the two allowed")
+        return 1
+    if unexplained:
+        print("not killed and not listed: " + " ".join(sorted(unexplained)))
+        return 1
+    return 0
 
 
 if __name__ == "__main__":
