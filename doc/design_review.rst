@@ -29,7 +29,7 @@ Plan review
    * - One exponent per matrix leaves the strong layers 4 bits at a 40 dB spread, with -17 dB error and a reported 57 dB SINR.
      - high
      - Per-layer power-of-two scaling inside the 40-bit accumulators (A' = E A E), folded back into x, mu and the LLR scale.
-     - ``top_corners`` (40 dB spread, exact mode). Adaptive mode not built.
+     - ``top_corners`` (40 dB spread, exact mode, against the model and the floating-point reference). Adaptive mode not built.
    * - Steps from a LOADED or FAILED base pass unflagged, because R was formed from A_w - A_c.
      - high
      - R is formed as I - X_c A_w from the inverse the base actually holds, so a singular or zero base fails the test.
@@ -85,8 +85,8 @@ Second review
    * - An aborted job's tag is reused while its results are still in the Cholesky engine.
      - high
      - Every unit reports the tags it holds. The status of an aborted job waits until no unit holds its tag, and the context is freed only after the status write completes.
-     - ``sched`` (abort with engine responses due), ``top_errors`` (abort with a full context table).
+     - ``sched`` (abort with engine responses due), ``top_errors`` (a 16-layer job aborted on a late tile, then five jobs, so the fifth reuses its tag).
    * - A lost write response or 16 lost read responses hang the block without an interrupt.
      - high
      - AW, W and B waits are timed out like reads. A port whose IDs are all held by timed-out bursts raises a fatal entry and halts.
-     - ``dma_wr`` (B timeout), ``top_errors`` (read timeout with a late response).
+     - ``dma_rd`` (all 16 IDs timed out, then the fatal event), ``dma_wr`` (B timeout, all IDs timed out), ``top_errors`` (read timeout with a late response). AW and W timeouts have no test yet.
