@@ -9,6 +9,27 @@ Failing tests
 None at present.
 
 
+Coverage and mutants
+--------------------
+
+``make coverage`` measured 98.9% of the RTL's lines and 98.8% of its branches, and 86 of the 90 cover points of the checkers. The four missed cover points:
+
+- Cover point ``c_saturated_output`` is missed: no test drives the reciprocal with an input whose result saturates at 2^18 - 1.
+- Cover point ``c_w_before_aw`` is missed: the write manager never presents write data before its address in any test, because the packer always offers the request first.
+- Cover point ``c_record_discarded`` is missed: no test aborts a job while the small-matrix engine holds a per-subcarrier record at its output.
+- Cover point ``c_next_job`` is missed: the order checker of the top-level testbench never sees the first write of a job in the cycle the previous job's last write completes.
+
+``make mutants`` applied the 30 deliberate test bugs of ``dv/mutants/mutants.tsv``, and 22 were killed. Two survivors are waived as equivalent, and six are open:
+
+- Mutant ``m20`` is waived: the changed comparison differs only at a pivot of exactly 16 bits, where both forms give a shift of zero, so the mutant is equivalent (shown by reasoning, not by a tool).
+- Mutant ``m22`` is waived: it adds a third element to a packed array of partial products of which only elements 0 and 1 are ever written or read, so the mutant is equivalent (shown by reasoning, not by a tool).
+- Mutant ``m01`` survives: removing the reset of the Gram array's token pipeline is not seen, because no test checks the array's outputs in the first cycles after reset from random state.
+- Mutant ``m03`` survives: widening the context select of a Cholesky grant is not seen by ``chol``. It may be equivalent, which has not been shown.
+- Mutant ``m23`` survives: widening a local lane array of the demapper adds lanes that are never read. It is believed equivalent, which has not been shown by a tool.
+- Mutant ``m26`` survives: enabling one more channel-bank read in the ingress stream is not seen, because the extra word read is discarded. No test checks bank read enables.
+- Mutant ``m27`` survives: dropping outstanding bursts from the read manager's busy flags is not seen, because no test checks ``busy_tag`` of the read manager against its outstanding bursts.
+- Mutant ``m30`` survives: a wrong reset value of the packer's request-shown flag matters only when a halt meets a pending request right after reset, which no test arranges.
+
 Missing features
 ----------------
 
