@@ -59,4 +59,5 @@ Weaknesses
 - A read or write port whose ARREADY or AWREADY never comes while IDs are still free times its bursts out one by one, and only raises the fatal event once all 16 IDs are held.
 - Each DMA manager issues at most one burst address every two cycles, so a stream of one-beat bursts would be capped at half a beat per cycle.
 - Not covered by a top-level test yet: a failed status write, write address, data and response timeouts, RLAST faults (SEQUENCE_ERROR) and a simultaneous W1C and event. The unit tests ``dma_rd``, ``dma_wr`` and ``pack`` and the proof ``regs_prove`` cover these paths in their units.
+- ``.ci/run`` takes about 48 minutes on 8 cores, against an aim of half an hour. The top-level testbench build (about 7 minutes at two compile jobs) runs once for the tests, once for coverage and once for each of the three mutants whose test is a top-level test.
 - The top-level testbench matches write bursts to jobs at the address handshake, so write data that arrives before its address is not attributed, and "status after all write responses" is checked at the status address only.
