@@ -106,7 +106,7 @@ The registers are 32 bits wide at word addresses. A write honours ``PSTRB``. An 
    * - 0x008
      - ``CAPS``
      - RO
-     - [0] IDFT built, [1] precoder export built, [2] adaptive mode built, [3] approximate mode built, [31:16] Gram array lanes
+     - [0] IDFT built (``KT_HAS_IDFT``), [1] precoder export built (``KT_HAS_PRECODER``), [2] adaptive mode built, [3] approximate mode built, [31:16] Gram array lanes
    * - 0x010
      - ``CTRL``
      - RW
@@ -328,6 +328,9 @@ Every complex value in memory is 32 bits: I in bits 15:0 and Q in bits 31:16, tw
    * - status
      - ``STATUS_ADDR`` with bits 5:0 cleared
      - 128-byte status record
+   * - DFT-s-OFDM scratch
+     - ``SCRATCH_ADDR + 576 N l + 4 (12 N t + k)``
+     - equalized symbol x~ of DFT-s-OFDM layer l at (t, k), 16-bit I and Q in the symbol scale, zero where the RE is erased
    * - precoder header
      - ``P + r (64 + 4 B U)``
      - 32-bit header of RB r (P is ``PRECODER_ADDR`` with bits 5:0 cleared)
@@ -339,7 +342,9 @@ For each RB the block reads one channel burst run per layer (12 B 4 bytes) and o
 
 The precoder export, when built, writes per RB the weights ``conj(H A^-1)`` of subcarrier 6 of the RB, so that they apply to the downlink channel H^T under TDD reciprocity.
 
-Every byte of the LLR buffers (U layers, 144 N Qm_l bytes each) and of the fault map (48 N bytes) is written exactly once per job that completes with ``OK`` or ``WRITE_ERROR``. A job that ends with any other code may have written any part of them.
+Scratch is laid out like an LLR buffer of 4 bytes per RE with a layer stride of 576 N bytes, and only the rows of DFT-s-OFDM layers are written. A DFT-s-OFDM layer's LLRs use the LLR layout above with k as the time index of the transform's output, so they land in NR order like those of a CP-OFDM layer.
+
+Every byte of the LLR buffers (U layers, 144 N Qm_l bytes each), of the scratch rows of DFT-s-OFDM layers (576 N bytes each) and of the fault map (48 N bytes) is written exactly once per job that completes with ``OK`` or ``WRITE_ERROR``. A job that ends with any other code may have written any part of them.
 
 Precoder block
 ~~~~~~~~~~~~~~
@@ -436,7 +441,7 @@ Status record
    * - 0x40 + 4 l
      - SINR sum of layer l, 0 for layers at or above U
 
-The SINR sum of a layer adds the layer's post-equalization SINR in unsigned Q16.4 over every subcarrier of the allocation where that layer is not erased (``doc/arithmetic.rst`` defines each term). The mean SINR of the layer is the sum divided by 16 K. The sum cannot saturate, because 3,276 terms of 20 bits fit in 32 bits. Counts and sums are zero in a record whose code is not ``OK`` or ``WRITE_ERROR``.
+The SINR sum of a layer adds the layer's post-equalization SINR in unsigned Q16.4 over every subcarrier of the allocation where that layer is not erased (``doc/arithmetic.rst`` defines each term). For a DFT-s-OFDM layer each of these terms is the layer's averaged SINR rho_bar, formed once from the allocation-averaged gain, so the mean SINR of such a layer is rho_bar. The mean SINR of the layer is the sum divided by 16 K. The sum cannot saturate, because 3,276 terms of 20 bits fit in 32 bits. Counts and sums are zero in a record whose code is not ``OK`` or ``WRITE_ERROR``.
 
 .. list-table::
    :header-rows: 1
@@ -488,7 +493,8 @@ Ordering
 - The status record of a job is issued after every other write of the job has its write response or has timed out waiting for it, and status records are written in ring order. A timed-out response ends the wait, so the status record of such a job (``WRITE_ERROR``, detail 3) can be issued while that late response is still due. Exactly one status record is written per descriptor, except for a failed descriptor fetch as stated above.
 - Within a job, the LLRs of one layer and symbol are written in subcarrier order. The order of writes across layers and symbols, and between LLRs and the fault map, is free.
 - Precoder blocks are writes of their job like any other. They are issued before any write of the next job and have their write responses before the job's status record is issued. Their order against the job's other writes is free, and a failed precoder write ends the job with ``WRITE_ERROR``.
-- When DFT-s-OFDM layers are built, no subcarrier of job n+1 retires from the job's last retired subcarrier until the last LLR of job n's transform pass has entered the packer, and the transform pass reads scratch only after every scratch write of the job has its write response.
+- When DFT-s-OFDM layers are built, no subcarrier of job n+1 retires from the job's last retired subcarrier until the last LLR of job n's transform pass has entered the packer, and the transform pass reads scratch only after every scratch write of the job has its write response or has timed out waiting for it. Scratch reads of the transform pass have priority over tile reads on the sample port.
+- The transform pass runs the DFT-s-OFDM layers in ascending order and, within a layer, the data symbols in ascending order. A scratch read error or timeout aborts the job like any other read error. A scratch write error ends the job with ``WRITE_ERROR``, and its transform pass still runs and writes every LLR of the job.
 - Two jobs whose output buffers overlap leave the overlapping bytes in an unspecified state, because writes of different IDs may complete in any order.
 
 Requests that meet

@@ -10,6 +10,9 @@ rtl/pkg/kt_mat_if.sv
 rtl/pkg/kt_step_if.sv
 rtl/pkg/kt_re_if.sv
 rtl/pkg/kt_llr_if.sv
+rtl/pkg/kt_idft_if.sv
+rtl/pkg/kt_dfts_if.sv
+rtl/pkg/kt_prec_if.sv
 rtl/pkg/kt_stat_if.sv
 rtl/pkg/kt_done_if.sv
 rtl/pkg/kt_regs_if.sv

@@ -80,7 +80,7 @@ module kt_dma_wr_chk
   int client_beat;
   longint aw_count;
   longint w_bursts_begun;
-  int open_requests[logic [KtTagW+1:0]];  // by tag and kind
+  int open_requests[logic [KtTagW+$bits(kt_wr_kind_e)-1:0]];  // by tag and kind
 
   assign aw_taken = awvalid && awready;
   assign w_taken = wvalid && wready;

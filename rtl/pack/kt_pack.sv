@@ -414,7 +414,7 @@ module kt_pack
   logic                        status_beat_q;
   logic                        fault_drop;
   logic        [KtWrDataW-1:0] status_data;
-  logic        [          1:0] order_bits;
+  logic        [$bits(kt_wr_kind_e)-1:0] order_bits;
 
   kt_fifo #(
       .WIDTH($bits(kt_wr_kind_e)),

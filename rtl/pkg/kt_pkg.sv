@@ -84,11 +84,12 @@ package kt_pkg;
     KT_DST_SCRATCH = 2'd3
   } kt_rd_dst_e;
 
-  typedef enum logic [1:0] {
-    KT_WR_LLR     = 2'd0,
-    KT_WR_FAULT   = 2'd1,
-    KT_WR_STATUS  = 2'd2,
-    KT_WR_SCRATCH = 2'd3
+  typedef enum logic [2:0] {
+    KT_WR_LLR      = 3'd0,
+    KT_WR_FAULT    = 3'd1,
+    KT_WR_STATUS   = 3'd2,
+    KT_WR_SCRATCH  = 3'd3,
+    KT_WR_PRECODER = 3'd4
   } kt_wr_kind_e;
 
   typedef enum logic [1:0] {
