@@ -28,6 +28,7 @@ module kt_demap
     logic [KtScW-1:0]                sc;
     logic [KtSymbolW-1:0]            symbol;
     logic                            job_last;
+    logic                            transform;
     lane_head_t [KtLanesPerBeat-1:0] lane;
   } beat_head_t;
 
@@ -36,6 +37,7 @@ module kt_demap
     logic [KtScW-1:0]                  sc;
     logic [KtSymbolW-1:0]              symbol;
     logic                              job_last;
+    logic                              transform;
     kt_llr_lane_t [KtLanesPerBeat-1:0] lane;
   } llr_beat_t;
 
@@ -78,6 +80,7 @@ module kt_demap
       in_head.sc <= re.sc;
       in_head.symbol <= re.symbol;
       in_head.job_last <= re.job_last;
+      in_head.transform <= re.transform;
       for (int k = 0; k < KtLanesPerBeat; k++) begin
         in_head.lane[k].valid <= re.lane[k].valid;
         in_head.lane[k].layer <= re.lane[k].layer;
@@ -139,6 +142,7 @@ module kt_demap
     push_beat.sc = out_head.sc;
     push_beat.symbol = out_head.symbol;
     push_beat.job_last = out_head.job_last;
+    push_beat.transform = out_head.transform;
     for (int k = 0; k < KtLanesPerBeat; k++) begin
       push_beat.lane[k].valid = out_head.lane[k].valid;
       push_beat.lane[k].layer = out_head.lane[k].layer;
@@ -184,6 +188,7 @@ module kt_demap
   assign llr.sc = head_beat.sc;
   assign llr.symbol = head_beat.symbol;
   assign llr.job_last = head_beat.job_last;
+  assign llr.transform = head_beat.transform;
   assign llr.lane = head_beat.lane;
 
   // TOKENS PER TAG

@@ -55,7 +55,7 @@ module kt_pack_fill
   // position fields of the link, compared with the counters by the checker only
   logic unused_position;
   always_comb begin
-    unused_position = ^{llr.sc, llr.symbol, llr.job_last};
+    unused_position = ^{llr.sc, llr.symbol, llr.job_last, llr.transform};
     for (int lane = 0; lane < Lanes; lane++) begin
       unused_position ^= ^{llr.lane[lane].valid, llr.lane[lane].layer, llr.lane[lane].modulation};
     end

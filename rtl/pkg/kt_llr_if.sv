@@ -8,8 +8,9 @@ interface kt_llr_if;
   logic         [         KtScW-1:0] sc;
   logic         [     KtSymbolW-1:0] symbol;
   logic                              job_last;
+  logic                              transform;
   kt_llr_lane_t [KtLanesPerBeat-1:0] lane;
 
-  modport src(output valid, tag, sc, symbol, job_last, lane, input ready);
-  modport dst(input valid, tag, sc, symbol, job_last, lane, output ready);
+  modport src(output valid, tag, sc, symbol, job_last, transform, lane, input ready);
+  modport dst(input valid, tag, sc, symbol, job_last, transform, lane, output ready);
 endinterface

@@ -408,6 +408,7 @@ module kt_sme
   assign re.sc = head_beat.sc;
   assign re.symbol = head_beat.symbol;
   assign re.job_last = head_beat.job_last;
+  assign re.transform = 1'b0;
   assign re.lane = head_beat.lane;
 
   always_ff @(posedge clk) begin

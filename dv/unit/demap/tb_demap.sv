@@ -308,6 +308,7 @@ module tb_demap;
         re.sc <= current.sc;
         re.symbol <= current.symbol;
         re.job_last <= current.job_last;
+        re.transform <= 1'b0;
         re.lane <= current.lane;
       end
     end
@@ -323,7 +324,7 @@ module tb_demap;
 
   function automatic bit same_beat(expect_t entry);
     return entry.tag == llr.tag && entry.sc == llr.sc && entry.symbol == llr.symbol &&
-        entry.job_last == llr.job_last && entry.lane == llr.lane;
+        entry.job_last == llr.job_last && !llr.transform && entry.lane == llr.lane;
   endfunction
 
   always @(posedge clk) begin

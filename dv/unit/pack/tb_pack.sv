@@ -411,6 +411,7 @@ module tb_pack;
             llr_link.symbol <= KtSymbolW'(llr_symbol);
             llr_link.job_last <= (llr_sc == job.sc_count() - 1) && (llr_symbol == KtSymbols - 1) &&
                 (llr_quad == job.quads() - 1);
+            llr_link.transform <= 1'b0;
             for (int lane = 0; lane < KtLanesPerBeat; lane++) begin
               int layer;
               kt_llr_lane_t lane_value;

@@ -665,7 +665,7 @@ module tb_sme;
         end
         entry = beat_queue.pop_front();
         if (entry.tag == re.tag && entry.sc == re.sc && entry.symbol == re.symbol &&
-            entry.job_last == re.job_last && entry.lane == re.lane) begin
+            entry.job_last == re.job_last && !re.transform && entry.lane == re.lane) begin
           found = 1'b1;
         end else if (entry.droppable) begin
           skipped++;
