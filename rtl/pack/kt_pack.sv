@@ -2,7 +2,9 @@
 module kt_pack
   import kt_pkg::*;
   import kt_pack_pkg::*;
-(
+#(
+    parameter bit HasPrecoder = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -10,6 +12,7 @@ module kt_pack
           kt_job_if.dst                job,
           kt_llr_if.dst                llr,
           kt_stat_if.dst               stat,
+          kt_prec_if.dst               prec,
           kt_wr_if.client              wr,
           kt_done_if.src               done,
     input logic           [KtTags-1:0] pipe_busy
@@ -34,6 +37,15 @@ module kt_pack
     StWait,
     StDone
   } status_state_e;
+
+  // where the data beats of a request come from
+  typedef enum logic [2:0] {
+    SrcDrain,
+    SrcFault,
+    SrcStatus,
+    SrcPrec,
+    SrcPass
+  } source_e;
 
   // JOB RING
   // Every side of the packer walks the jobs in ring order with its own pointer.
@@ -241,6 +253,87 @@ module kt_pack
       .snap_release (snap_release)
   );
 
+  // PRECODER LINES
+  // The blocks of a job lie back to back from PRECODER_ADDR, so line n of RB r
+  // follows the line before it, and RB 0 line 0 restarts the address.
+  logic                    prec_run_valid;
+  logic [      KtTagW-1:0] prec_run_tag;
+  logic [     KtAddrW-1:0] prec_run_addr;
+  logic [    KtBeatsW-1:0] prec_run_beats;
+  logic                    prec_run_take;
+  logic                    prec_data_valid;
+  logic [   KtWrDataW-1:0] prec_data;
+  logic                    prec_data_last;
+  logic                    prec_block_end;
+  logic                    prec_pop;
+  logic                    prec_held_valid;
+  logic [      KtTagW-1:0] prec_held_tag;
+
+  if (HasPrecoder) begin : g_prec
+    logic [     KtAddrW-1:0] next_q;
+    logic [     KtAddrW-1:0] prec_addr;
+    logic                    job_first;
+    logic                    job_final;
+    logic [PackGranules-1:0] unused_granules;
+
+    assign job_first = (prec.rb == '0) && (prec.line == '0);
+    assign prec_addr = job_first ? {ctx.ctx[prec.tag].precoder_addr[KtAddrW-1:6], 6'd0} : next_q;
+    assign job_final = prec.last && (prec.rb == ctx.ctx[prec.tag].rb_count - 1'b1);
+
+    // Lines of an aborted job are queued like any other and dropped at the head.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        next_q <= '0;
+      end else if (prec.valid && prec.ready) begin
+        next_q <= prec_addr + KtAddrW'(KtWrDataW / 8);
+      end
+    end
+
+    kt_pack_lines u_prec_lines (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .abort        (ctx.abort),
+        .in_valid     (prec.valid),
+        .in_ready     (prec.ready),
+        .in_tag       (prec.tag),
+        .in_addr      (prec_addr),
+        .in_data      (prec.data),
+        .in_granules  ('1),
+        .in_first     (job_first),
+        .in_final     (job_final),
+        .in_mark      (prec.last),
+        .run_valid    (prec_run_valid),
+        .run_tag      (prec_run_tag),
+        .run_addr     (prec_run_addr),
+        .run_beats    (prec_run_beats),
+        .run_take     (prec_run_take),
+        .data_valid   (prec_data_valid),
+        .data         (prec_data),
+        .data_granules(unused_granules),
+        .data_last    (prec_data_last),
+        .data_mark    (prec_block_end),
+        .data_pop     (prec_pop),
+        .held_valid   (prec_held_valid),
+        .held_tag     (prec_held_tag)
+    );
+  end else begin : g_no_prec
+    logic unused_prec;
+
+    assign prec.ready = 1'b0;
+    assign prec_run_valid = 1'b0;
+    assign prec_run_tag = '0;
+    assign prec_run_addr = '0;
+    assign prec_run_beats = '0;
+    assign prec_data_valid = 1'b0;
+    assign prec_data = '0;
+    assign prec_data_last = 1'b0;
+    assign prec_block_end = 1'b0;
+    assign prec_held_valid = 1'b0;
+    assign prec_held_tag = '0;
+    assign unused_prec = ^{prec.valid, prec.tag, prec.rb, prec.line, prec.last, prec.data, prec_run_take,
+        prec_pop};
+  end
+
   // JOB COMPLETION
   status_state_e                    st_q;
   logic          [OutstandingW-1:0] outstanding_q;
@@ -249,14 +342,18 @@ module kt_pack
   logic                             req_q_valid;
   logic                             cur_drained;
   logic                             status_ready;
+  logic          [       KtRbW-1:0] blocks_q;  // precoder blocks of the job written
+  logic                             blocks_wait;
 
   assign cur_err = ctx.err[cur_job.tag];
 
   // An aborted job may still have tokens upstream, so its status waits for pipe_busy to fall.
   assign cur_drained = (fill_rd_q != done_rd_q) && (stat_rd_q != done_rd_q) &&
       !(group_valid && (group_head.tag == cur_job.tag)) && !(line_valid && (line_tag == cur_job.tag)) &&
-      !req_q_valid && (outstanding_q == '0);
-  assign status_ready = (st_q == StCollect) && cur_valid && cur_drained &&
+      !(prec_held_valid && (prec_held_tag == cur_job.tag)) && !req_q_valid && (outstanding_q == '0);
+  assign blocks_wait = HasPrecoder && ctx.ctx[cur_job.tag].precoder_en && !cur_job.no_data &&
+      !ctx.abort[cur_job.tag] && (blocks_q != ctx.ctx[cur_job.tag].rb_count);
+  assign status_ready = (st_q == StCollect) && cur_valid && cur_drained && !blocks_wait &&
       (cur_job.no_data || !ctx.abort[cur_job.tag] || !pipe_busy[cur_job.tag]);
 
   kt_code_e    code_new;
@@ -347,20 +444,24 @@ module kt_pack
   logic                                   req_load;
   logic                                   fault_committed_q;
   logic                                   fault_ok;
+  logic                                   prec_ok;
   logic                                   llr_ok;
   logic                                   req_fire;
   logic        [             KtAddrW-1:0] req_addr_q;
   logic        [            KtBeatsW-1:0] req_beats_q;
   logic        [              KtTagW-1:0] req_tag_q;
   kt_wr_kind_e                            req_kind_q;
+  source_e                                req_source_q;
   logic        [$clog2(OrderDepth+1)-1:0] order_count;
   logic                                   order_push_ready;
 
   assign req_load = !req_q_valid && (st_q == StCollect) && cur_valid && (32'(order_count) < OrderDepth);
   assign status_load = req_load && status_ready;
   assign fault_ok = line_valid && (line_tag == cur_job.tag) && !fault_committed_q && !ctx.abort[line_tag];
+  assign prec_ok = prec_run_valid && (prec_run_tag == cur_job.tag);
   assign llr_ok = run_valid && (run_tag == cur_job.tag);
-  assign run_take = req_load && !status_ready && !fault_ok && llr_ok;
+  assign prec_run_take = req_load && !status_ready && !fault_ok && prec_ok;
+  assign run_take = req_load && !status_ready && !fault_ok && !prec_ok && llr_ok;
 
   // a request already shown stays up through a halt, as the handshake requires
   logic req_shown_q;
@@ -386,52 +487,61 @@ module kt_pack
       req_beats_q <= '0;
       req_tag_q   <= '0;
       req_kind_q  <= KT_WR_LLR;
+      req_source_q <= SrcDrain;
     end else if (req_fire) begin
       req_q_valid <= 1'b0;
-    end else if (req_load && (status_ready || fault_ok || llr_ok)) begin
+    end else if (req_load && (status_ready || fault_ok || prec_ok || llr_ok)) begin
       req_q_valid <= 1'b1;
       req_tag_q   <= cur_job.tag;
       if (status_ready) begin
-        req_addr_q  <= {ctx.ctx[cur_job.tag].status_addr[KtAddrW-1:6], 6'd0};
-        req_beats_q <= KtBeatsW'(StatusBeats);
-        req_kind_q  <= KT_WR_STATUS;
+        req_addr_q   <= {ctx.ctx[cur_job.tag].status_addr[KtAddrW-1:6], 6'd0};
+        req_beats_q  <= KtBeatsW'(StatusBeats);
+        req_kind_q   <= KT_WR_STATUS;
+        req_source_q <= SrcStatus;
       end else if (fault_ok) begin
-        req_addr_q  <= line_addr;
-        req_beats_q <= KtBeatsW'(1);
-        req_kind_q  <= KT_WR_FAULT;
+        req_addr_q   <= line_addr;
+        req_beats_q  <= KtBeatsW'(1);
+        req_kind_q   <= KT_WR_FAULT;
+        req_source_q <= SrcFault;
+      end else if (prec_ok) begin
+        req_addr_q   <= prec_run_addr;
+        req_beats_q  <= prec_run_beats;
+        req_kind_q   <= KT_WR_PRECODER;
+        req_source_q <= SrcPrec;
       end else begin
-        req_addr_q  <= run_addr;
-        req_beats_q <= run_beats;
-        req_kind_q  <= KT_WR_LLR;
+        req_addr_q   <= run_addr;
+        req_beats_q  <= run_beats;
+        req_kind_q   <= KT_WR_LLR;
+        req_source_q <= SrcDrain;
       end
     end
   end
 
   // WRITE DATA
   logic                        order_valid;
-  kt_wr_kind_e                 order_kind;
+  source_e                     order_source;
   logic                        w_fire;
   logic                        status_beat_q;
   logic                        fault_drop;
   logic        [KtWrDataW-1:0] status_data;
-  logic        [$bits(kt_wr_kind_e)-1:0] order_bits;
+  logic        [$bits(source_e)-1:0] order_bits;
 
   kt_fifo #(
-      .WIDTH($bits(kt_wr_kind_e)),
+      .WIDTH($bits(source_e)),
       .DEPTH(OrderDepth)
   ) u_order_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (req_fire),
       .in_ready (order_push_ready),
-      .in_data  (req_kind_q),
+      .in_data  (req_source_q),
       .out_valid(order_valid),
       .out_ready(w_fire && wr.w_last),
       .out_data (order_bits),
       .count    (order_count)
   );
 
-  assign order_kind = kt_wr_kind_e'(order_bits);
+  assign order_source = source_e'(order_bits);
 
   always_comb begin
     wr.w_valid = 1'b0;
@@ -439,8 +549,8 @@ module kt_pack
     wr.w_strb  = '0;
     wr.w_last  = 1'b0;
     if (order_valid) begin
-      unique case (order_kind)
-        KT_WR_LLR: begin
+      unique case (order_source)
+        SrcDrain: begin
           wr.w_valid = llr_data_valid;
           wr.w_data  = llr_data;
           for (int granule = 0; granule < PackGranules; granule++) begin
@@ -448,13 +558,19 @@ module kt_pack
           end
           wr.w_last = llr_last;
         end
-        KT_WR_FAULT: begin
+        SrcFault: begin
           wr.w_valid = 1'b1;
           wr.w_data  = line_data;
           for (int entry = 0; entry < PackLineEntries; entry++) begin
             wr.w_strb[4*entry+:4] = {4{line_entries[entry]}};
           end
           wr.w_last = 1'b1;
+        end
+        SrcPrec: begin
+          wr.w_valid = prec_data_valid;
+          wr.w_data  = prec_data;
+          wr.w_strb  = '1;
+          wr.w_last  = prec_data_last;
         end
         default: begin
           wr.w_valid = 1'b1;
@@ -467,9 +583,10 @@ module kt_pack
   end
 
   assign w_fire = wr.w_valid && wr.w_ready;
-  assign llr_pop = w_fire && (order_kind == KT_WR_LLR);
+  assign llr_pop = w_fire && (order_source == SrcDrain);
+  assign prec_pop = w_fire && (order_source == SrcPrec);
   assign fault_drop = line_valid && !fault_committed_q && ctx.abort[line_tag];
-  assign line_pop = (w_fire && (order_kind == KT_WR_FAULT)) || fault_drop;
+  assign line_pop = (w_fire && (order_source == SrcFault)) || fault_drop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -478,10 +595,21 @@ module kt_pack
     end else begin
       if (req_load && !status_ready && fault_ok) begin
         fault_committed_q <= 1'b1;
-      end else if (w_fire && (order_kind == KT_WR_FAULT)) begin
+      end else if (w_fire && (order_source == SrcFault)) begin
         fault_committed_q <= 1'b0;
       end
-      if (w_fire && (order_kind == KT_WR_STATUS)) status_beat_q <= !status_beat_q;
+      if (w_fire && (order_source == SrcStatus)) status_beat_q <= !status_beat_q;
+    end
+  end
+
+  // Blocks are counted as their last line leaves, and only the oldest job sends lines.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blocks_q <= '0;
+    end else if (done_next) begin
+      blocks_q <= '0;
+    end else if (prec_pop && prec_block_end) begin
+      blocks_q <= blocks_q + 1'b1;
     end
   end
 

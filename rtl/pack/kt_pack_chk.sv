@@ -30,6 +30,14 @@ module kt_pack_chk
     input logic         [         KtScW-1:0] stat_sc,
     input logic                              stat_job_last,
 
+    // PRECODER LINES
+    input logic                   prec_valid,
+    input logic                   prec_ready,
+    input logic [     KtTagW-1:0] prec_tag,
+    input logic [      KtRbW-1:0] prec_rb,
+    input logic [KtPrecLineW-1:0] prec_line,
+    input logic                   prec_last,
+
     // WRITE PORT
     input logic                          req_valid,
     input logic                          req_ready,
@@ -271,6 +279,83 @@ module kt_pack_chk
   a_status_strobes :
   assert property (w_valid && pend_any && (cur_kind == KT_WR_STATUS) |-> (&w_strb));
 
+  // PRECODER BLOCKS
+  // The N blocks of a job are one stream of lines from P, so its requests must
+  // follow each other from P and end at N (64 + 4 B U) bytes.
+  function automatic longint block_bytes(input logic [6:0] antennas, input logic [4:0] layers);
+    return 64 + 4 * longint'(antennas) * longint'(layers);
+  endfunction
+
+  logic [KtAddrW-1:0] prec_next_q;
+  logic               prec_seen_q;
+  longint             prec_beats_q;  // precoder beats of the oldest job
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prec_seen_q  <= 1'b0;
+      prec_beats_q <= 0;
+    end else begin
+      if (req_fire && (req_kind == KT_WR_PRECODER)) begin
+        prec_seen_q <= 1'b1;
+        prec_next_q <= req_addr + KtAddrW'(BeatBytes) * KtAddrW'(req_beats);
+      end
+      if (w_fire && pend_any && (cur_kind == KT_WR_PRECODER)) prec_beats_q <= prec_beats_q + 1;
+      if (done_valid) begin
+        prec_seen_q  <= 1'b0;
+        prec_beats_q <= 0;
+      end
+    end
+  end
+
+  a_precoder_contiguous :
+  assert property (req_valid && (req_kind == KT_WR_PRECODER) |-> ctx[req_tag].precoder_en &&
+      (req_addr == (prec_seen_q ? prec_next_q : {ctx[req_tag].precoder_addr[KtAddrW-1:6], 6'd0})));
+
+  a_precoder_in_buffer :
+  assert property (req_valid && (req_kind == KT_WR_PRECODER) |->
+      longint'(req_addr) + longint'(BeatBytes) * longint'(req_beats) <=
+      longint'({ctx[req_tag].precoder_addr[KtAddrW-1:6], 6'd0}) +
+      longint'(ctx[req_tag].rb_count) * block_bytes(ctx[req_tag].antennas, ctx[req_tag].layers));
+
+  a_status_after_precoder :
+  assert property (req_valid && (req_kind == KT_WR_STATUS) && ctx[req_tag].precoder_en &&
+      (ctx[req_tag].early_code == KT_CODE_OK) && !abort[req_tag] |->
+      prec_beats_q == longint'(ctx[req_tag].rb_count) * block_bytes(ctx[req_tag].antennas, ctx[req_tag].layers) / 64);
+
+  // Lines of a job come RB by RB, each block from its header line to its last line.
+  logic [     KtTagW-1:0] prec_in_tag_q;
+  logic                   prec_in_seen_q;
+  logic [      KtRbW-1:0] prec_in_rb_q;
+  logic [KtPrecLineW-1:0] prec_in_line_q;
+  logic                   prec_in_last_q;
+  logic                   prec_in_new;
+
+  assign prec_in_new = !prec_in_seen_q || (prec_tag != prec_in_tag_q) ||
+      (prec_in_last_q && (prec_in_rb_q == ctx[prec_tag].rb_count - 1'b1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (job_valid && job_ready && (job_tag == prec_in_tag_q))) begin
+      prec_in_seen_q <= 1'b0;
+    end else if (prec_valid && prec_ready && !abort[prec_tag]) begin
+      prec_in_seen_q <= 1'b1;
+      prec_in_tag_q  <= prec_tag;
+      prec_in_rb_q   <= prec_rb;
+      prec_in_line_q <= prec_line;
+      prec_in_last_q <= prec_last;
+    end
+  end
+
+  a_precoder_line_order :
+  assert property (prec_valid && prec_ready && !abort[prec_tag] |-> ctx[prec_tag].precoder_en && (prec_in_new ?
+      (prec_rb == '0) && (prec_line == '0) : prec_in_last_q ?
+      (prec_rb == prec_in_rb_q + 1'b1) && (prec_line == '0) :
+      (prec_rb == prec_in_rb_q) && (prec_line == prec_in_line_q + 1'b1)));
+
+  a_precoder_block_length :
+  assert property (prec_valid && prec_ready && !abort[prec_tag] |->
+      (longint'(prec_line) < block_bytes(ctx[prec_tag].antennas, ctx[prec_tag].layers) / 64) &&
+      (prec_last == (longint'(prec_line) == block_bytes(ctx[prec_tag].antennas, ctx[prec_tag].layers) / 64 - 1)));
+
   // LLR RUNS
   // Every (layer, symbol) segment of the oldest job is written as runs that each
   // start where the previous one ended, so no byte is written twice or skipped.
@@ -496,6 +581,15 @@ module kt_pack_chk
 
   c_status_failed :
   cover property (done_valid && done_status_failed);
+
+  c_precoder_error :
+  cover property (b_valid && (b_kind == KT_WR_PRECODER) && (b_detail != '0));
+
+  c_precoder_burst :
+  cover property (req_fire && (req_kind == KT_WR_PRECODER) && (req_beats == 9'd4));
+
+  c_precoder_held :
+  cover property (prec_valid && !prec_ready);
 
   c_both_banks :
   cover property (drain_re && (|fill_we));

@@ -332,13 +332,26 @@ module kt_mud
       .busy_tag(busy_demap)
   );
 
-  kt_pack u_pack (
+  // precoder lines, tied off until the precoder export is connected
+  kt_prec_if prec_link ();
+
+  assign prec_link.valid = 1'b0;
+  assign prec_link.tag = '0;
+  assign prec_link.rb = '0;
+  assign prec_link.line = '0;
+  assign prec_link.last = 1'b0;
+  assign prec_link.data = '0;
+
+  kt_pack #(
+      .HasPrecoder(KT_HAS_PRECODER)
+  ) u_pack (
       .clk      (clk),
       .rst_n    (rst_n),
       .ctx      (ctx_link.user),
       .job      (pack_job.dst),
       .llr      (llr_link.dst),
       .stat     (stat_link.dst),
+      .prec     (prec_link.dst),
       .wr       (wr_link.client),
       .done     (done_link.src),
       .pipe_busy(pipe_busy)

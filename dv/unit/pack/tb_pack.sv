@@ -22,6 +22,9 @@ module tb_pack;
     longint status_addr;
     int unsigned job_id;
     int ring_index;
+    int antennas;
+    bit precoder_en;
+    longint precoder_addr;
 
     // planned events
     int abort_mode;  // 0 none, 1 during the LLR stream, 2 after its last beat
@@ -45,6 +48,7 @@ module tb_pack;
     bit aborted;
     bit llr_done;
     bit stat_done;
+    bit prec_done;
     longint arrival;
     longint status_request;
     int worst;
@@ -56,6 +60,10 @@ module tb_pack;
 
     function int sc_count();
       return 12 * rb_count;
+    endfunction
+
+    function int block_lines();
+      return 1 + antennas * layers / 16;
     endfunction
 
     function int quads();
@@ -77,6 +85,7 @@ module tb_pack;
   kt_job_if job_link ();
   kt_llr_if llr_link ();
   kt_stat_if stat_link ();
+  kt_prec_if prec_link ();
   kt_wr_if wr_link ();
   kt_done_if done_link ();
   logic [KtTags-1:0] pipe_busy;
@@ -88,6 +97,7 @@ module tb_pack;
       .job      (job_link.dst),
       .llr      (llr_link.dst),
       .stat     (stat_link.dst),
+      .prec     (prec_link.dst),
       .wr       (wr_link.client),
       .done     (done_link.src),
       .pipe_busy(pipe_busy)
@@ -126,6 +136,8 @@ module tb_pack;
     job.ring_index = (index * 7 + 3) % 4096;
     job.gap_percent = ($urandom_range(2) == 0) ? 0 : $urandom_range(70, 10);
     job.abort_code = KT_CODE_ABORTED;
+    job.antennas = 16 << $urandom_range(2);
+    job.precoder_en = ($urandom_range(2) == 0);
 
     // fixed cases
     case (index)
@@ -161,6 +173,19 @@ module tb_pack;
         job.abort_mode   = 1;
         job.abort_detail = 2;
       end
+      7: begin
+        job.precoder_en = 1'b1;
+        job.antennas = 64;
+        job.layers = 16;
+        job.rb_count = 12;
+      end
+      8: begin
+        job.precoder_en = 1'b1;
+        job.antennas = 16;
+        job.layers = 1;
+        job.rb_count = 3;
+        job.write_error = 2;
+      end
       9: job.write_error = 3;
       11: job.write_error = 1;
       12: job.status_error = 1;
@@ -175,6 +200,11 @@ module tb_pack;
         job.early_detail = 0;
       end
       20: job.write_error = 2;
+      21: begin
+        job.precoder_en  = 1'b1;
+        job.abort_mode   = 1;
+        job.abort_detail = 1;
+      end
       23: begin
         job.abort_mode   = 1;
         job.abort_beat   = 0;
@@ -197,7 +227,8 @@ module tb_pack;
         64 * $urandom_range(1);
     job.status_addr = round_up(job.fault_addr + 48 * job.rb_count, 64) + 64 * $urandom_range(1) +
         $urandom_range(63);
-    next_free = round_up(job.status_addr + 128, 64);
+    job.precoder_addr = round_up(job.status_addr + 128, 64) + 64 * $urandom_range(1) + $urandom_range(63);
+    next_free = round_up(job.precoder_addr, 64) + job.rb_count * 64 * job.block_lines();
 
     // subcarrier records
     job.fault = new[job.sc_count()];
@@ -243,7 +274,9 @@ module tb_pack;
     context_value.early_code = job.early_code;
     context_value.early_detail = 8'(job.early_detail);
     context_value.layers = 5'(job.layers);
-    context_value.antennas = 7'd64;
+    context_value.antennas = 7'(job.antennas);
+    context_value.precoder_en = job.precoder_en;
+    context_value.precoder_addr = KtAddrW'(job.precoder_addr);
     context_value.rb_count = KtRbW'(job.rb_count);
     for (int layer = 0; layer < KtMaxLayers; layer++)
     context_value.modulation[layer] = 2'(job.mods[layer]);
@@ -316,7 +349,7 @@ module tb_pack;
         if (pipe_busy[tag]) begin
           pack_job job;
           job = jobs[active_job[tag]];
-          if (job.llr_done && job.stat_done) begin
+          if (job.llr_done && job.stat_done && job.prec_done) begin
             if (job.aborted && busy_delay[tag] > 0) busy_delay[tag]--;
             else pipe_busy[tag] <= 1'b0;
           end
@@ -431,6 +464,63 @@ module tb_pack;
     end
   end
 
+  // PRECODER SOURCE
+  // Lines run in job order independently of the LLRs, so the packer must take
+  // them while it waits for LLRs and the other way round.
+  int prec_job;
+  int prec_rb;
+  int prec_line;
+  int prec_extra;
+  int prec_lines;
+
+  function automatic byte unsigned prec_byte(int job, int rb, int line, int byte_index);
+    return llr_value(job + 4096, rb, line % 16, line / 16 + 64 * byte_index, 9);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prec_link.valid <= 1'b0;
+      prec_job = 0;
+      prec_rb = 0;
+      prec_line = 0;
+      prec_extra = 0;
+    end else begin
+      if (prec_link.valid && prec_link.ready) begin
+        prec_lines++;
+        if (jobs[prec_job].aborted) prec_extra++;
+        prec_line++;
+        if (prec_line == jobs[prec_job].block_lines()) begin
+          prec_line = 0;
+          prec_rb++;
+        end
+      end
+      if (!prec_link.valid || prec_link.ready) begin
+        prec_link.valid <= 1'b0;
+        if (prec_job < job_count && jobs[prec_job].handed) begin
+          pack_job job;
+          job = jobs[prec_job];
+          if (job.no_data || !job.precoder_en || prec_rb == job.rb_count ||
+              (job.aborted && prec_extra >= job.extra_tokens)) begin
+            job.prec_done = 1'b1;
+            prec_job++;
+            prec_rb = 0;
+            prec_line = 0;
+            prec_extra = 0;
+          end else if ($urandom_range(99) >= job.gap_percent) begin
+            prec_link.valid <= 1'b1;
+            prec_link.tag <= KtTagW'(job.tag);
+            prec_link.rb <= KtRbW'(prec_rb);
+            prec_link.line <= KtPrecLineW'(prec_line);
+            prec_link.last <= (prec_line == job.block_lines() - 1);
+            for (int byte_index = 0; byte_index < KtWrDataW / 8; byte_index++) begin
+              prec_link.data[8*byte_index+:8] <= prec_byte(job.index, prec_rb, prec_line, byte_index);
+            end
+          end
+        end
+      end
+    end
+  end
+
   // STAT SOURCE
   int stat_job;
   int stat_sc;
@@ -528,6 +618,12 @@ module tb_pack;
         offset = addr - job.fault_addr;
         if (offset < 0 || offset >= 48 * job.rb_count) begin
           $fatal(1, "pack: job %0d fault write to %h outside its map", job.index, addr);
+        end
+      end
+      KT_WR_PRECODER: begin
+        offset = addr - (job.precoder_addr & ~longint'(63));
+        if (!job.precoder_en || offset < 0 || offset >= 64 * job.rb_count * job.block_lines()) begin
+          $fatal(1, "pack: job %0d precoder write to %h outside its blocks", job.index, addr);
         end
       end
       KT_WR_STATUS: begin
@@ -646,6 +742,7 @@ module tb_pack;
   // RESULT CHECKS
   longint llr_bytes_checked;
   longint fault_bytes_checked;
+  longint prec_bytes_checked;
 
   function automatic int unsigned read_word(longint addr);
     int unsigned word;
@@ -801,6 +898,20 @@ module tb_pack;
           fault_bytes_checked++;
         end
       end
+      // line n of RB r at P + r (64 + 4 B U) + 64 n
+      if (job.precoder_en) begin
+        for (int rb = 0; rb < job.rb_count; rb++) begin
+          for (int line = 0; line < job.block_lines(); line++) begin
+            for (int byte_index = 0; byte_index < 64; byte_index++) begin
+              longint addr;
+              addr = (job.precoder_addr & ~longint'(63)) + rb * (64 + 4 * job.antennas * job.layers) +
+                  64 * line + byte_index;
+              check_byte(job, addr, prec_byte(job.index, rb, line, byte_index), totals, "precoder");
+              prec_bytes_checked++;
+            end
+          end
+        end
+      end
     end
 
     code_seen[int'(code)]++;
@@ -849,6 +960,8 @@ module tb_pack;
     $display(
         "pack: %0d write requests, %0d beats, %0d injected write errors, %0d halted cycles, %0d cycles",
         request_total, beat_total, error_total, halted_cycles, cycle);
+    $display("pack: %0d precoder bytes matched, %0d precoder lines taken", prec_bytes_checked,
+             prec_lines);
     $finish;
   end
 

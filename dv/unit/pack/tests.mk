@@ -1,5 +1,5 @@
 PACK_UNIT_DIR := dv/unit/pack
-PACK_SOURCES  := rtl/pkg/kt_pkg.sv rtl/pkg/kt_ctx_if.sv rtl/pkg/kt_job_if.sv rtl/pkg/kt_llr_if.sv \
+PACK_SOURCES  := rtl/pkg/kt_pkg.sv rtl/pkg/kt_ctx_if.sv rtl/pkg/kt_job_if.sv rtl/pkg/kt_llr_if.sv rtl/pkg/kt_prec_if.sv rtl/pkg/kt_dfts_if.sv \
                  rtl/pkg/kt_stat_if.sv rtl/pkg/kt_wr_if.sv rtl/pkg/kt_done_if.sv \
                  -f rtl/common/kt_common.f -f rtl/common/kt_common_chk.f \
                  -f rtl/pack/kt_pack.f -f rtl/pack/kt_pack_chk.f
