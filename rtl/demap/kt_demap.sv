@@ -1,7 +1,9 @@
 // LLR demapper, four layer-REs per cycle through a free-running pipeline.
 module kt_demap
   import kt_pkg::*;
-(
+#(
+    parameter bit HasIdft = 1'b1
+) (
     input  logic                       clk,
     input  logic                       rst_n,
            kt_ctx_if.user              ctx,
@@ -17,10 +19,14 @@ module kt_demap
   localparam int Depth = Latency + 2;
   localparam int OccupancyW = $clog2(Depth + 1);
 
+  // A lane of a DFT-s-OFDM layer on a retirement beat carries its raw x~ in
+  // place of LLRs, for the scratch rows of the transform pass.
   typedef struct packed {
     logic                valid;
     logic [KtLayerW-1:0] layer;
     kt_mod_e             modulation;
+    logic                raw;
+    kt_iq16_t            raw_x;  // zero where erased
   } lane_head_t;
 
   typedef struct packed {
@@ -61,6 +67,16 @@ module kt_demap
     end
   end
 
+  // RAW LANES
+  logic [KtLanesPerBeat-1:0] lane_raw;
+
+  always_comb begin
+    for (int k = 0; k < KtLanesPerBeat; k++) begin
+      lane_raw[k] = HasIdft && !re.transform && re.lane[k].valid &&
+          ctx.ctx[re.tag].dfts[re.lane[k].layer];
+    end
+  end
+
   // INPUT REGISTER
   logic in_valid;
   beat_head_t in_head;
@@ -85,6 +101,8 @@ module kt_demap
         in_head.lane[k].valid <= re.lane[k].valid;
         in_head.lane[k].layer <= re.lane[k].layer;
         in_head.lane[k].modulation <= re.lane[k].modulation;
+        in_head.lane[k].raw <= lane_raw[k];
+        in_head.lane[k].raw_x <= (lane_raw[k] && !re.lane[k].erase) ? re.lane[k].x : '0;
       end
       in_lane <= re.lane;
     end
@@ -147,7 +165,8 @@ module kt_demap
       push_beat.lane[k].valid = out_head.lane[k].valid;
       push_beat.lane[k].layer = out_head.lane[k].layer;
       push_beat.lane[k].modulation = out_head.lane[k].modulation;
-      push_beat.lane[k].llr = lane_llr[k];
+      push_beat.lane[k].llr = out_head.lane[k].raw ? (KtMaxQm * KtLlrW)'(out_head.lane[k].raw_x) :
+          lane_llr[k];
     end
   end
 

@@ -15,6 +15,8 @@ module kt_demap_chk
     input logic         [         KtScW-1:0] llr_sc,
     input logic         [     KtSymbolW-1:0] llr_symbol,
     input logic                              llr_job_last,
+    input logic                              llr_transform,
+    input logic         [   KtMaxLayers-1:0] llr_dfts,  // DFT-s-OFDM layers of the beat's job
     input kt_llr_lane_t [KtLanesPerBeat-1:0] llr_lane,
     input logic         [    OccupancyW-1:0] occupancy,
     input logic                              push,
@@ -34,12 +36,12 @@ module kt_demap_chk
 
   a_llr_known :
   assert property (llr_valid |-> !$isunknown(
-      {llr_tag, llr_sc, llr_symbol, llr_job_last, llr_lane}
+      {llr_tag, llr_sc, llr_symbol, llr_job_last, llr_transform, llr_lane}
   ));
 
   a_llr_held :
   assert property (llr_valid && !llr_ready |=> llr_valid && $stable(
-      {llr_tag, llr_sc, llr_symbol, llr_job_last, llr_lane}
+      {llr_tag, llr_sc, llr_symbol, llr_job_last, llr_transform, llr_lane}
   ));
 
   // CREDIT
@@ -60,15 +62,19 @@ module kt_demap_chk
   assert property (occupancy == '0 |-> busy_tag == '0);
 
   // LANES
+  // A raw lane holds x~ in bytes 3:0, so -128 may appear there.
   for (genvar k = 0; k < KtLanesPerBeat; k++) begin : g_lane
+    logic               raw;
     logic [KtMaxQm-1:0] unused_nonzero;
     logic [KtMaxQm-1:0] below_range;
 
+    assign raw = !llr_transform && llr_lane[k].valid && llr_dfts[llr_lane[k].layer];
+
     always_comb begin
       for (int j = 0; j < KtMaxQm; j++) begin
-        unused_nonzero[j] = (j >= 2 * (int'(llr_lane[k].modulation) + 1) || !llr_lane[k].valid)
-            && llr_lane[k].llr[j] != '0;
-        below_range[j] = llr_lane[k].llr[j] == KtLlrW'(8'h80);
+        unused_nonzero[j] = (j >= (raw ? 4 : 2 * (int'(llr_lane[k].modulation) + 1)) ||
+            !llr_lane[k].valid) && llr_lane[k].llr[j] != '0;
+        below_range[j] = !raw && (llr_lane[k].llr[j] == KtLlrW'(8'h80));
       end
     end
 
@@ -77,6 +83,9 @@ module kt_demap_chk
 
     a_llr_symmetric :
     assert property (llr_valid |-> below_range == '0);
+
+    c_raw_lane :
+    cover property (llr_valid && raw);
 
     c_qam256 :
     cover property (llr_valid && llr_lane[k].valid && llr_lane[k].modulation == KT_MOD_QAM256);

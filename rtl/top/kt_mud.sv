@@ -323,7 +323,9 @@ module kt_mud
   );
 
   // DEMAPPER AND PACKER
-  kt_demap u_demap (
+  kt_demap #(
+      .HasIdft(KT_HAS_IDFT)
+  ) u_demap (
       .clk     (clk),
       .rst_n   (rst_n),
       .ctx     (ctx_link.user),

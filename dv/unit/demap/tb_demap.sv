@@ -111,6 +111,7 @@ module tb_demap;
     logic [KtScW-1:0] sc;
     logic [KtSymbolW-1:0] symbol;
     logic job_last;
+    logic transform;
     kt_llr_lane_t [KtLanesPerBeat-1:0] lane;
     bit droppable;
     bit sign_check;
@@ -122,10 +123,15 @@ module tb_demap;
     logic [KtScW-1:0] sc;
     logic [KtSymbolW-1:0] symbol;
     logic job_last;
+    logic transform;
     kt_re_lane_t [KtLanesPerBeat-1:0] lane;
     bit sign_check;
     logic [KtLanesPerBeat-1:0][KtMaxQm-1:0] bits;
   } stimulus_t;
+
+  // DFT-s-OFDM layers per tag, zero outside the raw phase
+  logic [KtTags-1:0][KtMaxLayers-1:0] dfts_layers = '0;
+  int raw_lanes = 0;
 
   function automatic expect_t reference(stimulus_t beat);
     expect_t result;
@@ -133,6 +139,7 @@ module tb_demap;
     result.sc = beat.sc;
     result.symbol = beat.symbol;
     result.job_last = beat.job_last;
+    result.transform = beat.transform;
     result.droppable = 1'b0;
     result.sign_check = beat.sign_check;
     result.bits = beat.bits;
@@ -142,6 +149,14 @@ module tb_demap;
       result.lane[k].valid = lane.valid;
       result.lane[k].layer = lane.layer;
       result.lane[k].modulation = lane.modulation;
+      // a DFT-s-OFDM lane of a retirement beat: x~ as it lies in scratch, I low and Q high
+      if (lane.valid && !beat.transform && dfts_layers[beat.tag][lane.layer]) begin
+        logic [31:0] word;
+        word = lane.erase ? 32'd0 : {16'(lane.x.q), 16'(lane.x.i)};
+        for (int j = 0; j < KtMaxQm; j++) result.lane[k].llr[j] = (j < 4) ? word[8*j+:8] : 8'd0;
+        raw_lanes++;
+        continue;
+      end
       for (int j = 0; j < KtMaxQm; j++) begin
         int value = 0;
         if (lane.valid && !lane.erase && j < 2 * m) begin
@@ -209,6 +224,7 @@ module tb_demap;
     beat.sc = KtScW'($urandom);
     beat.symbol = KtSymbolW'($urandom_range(11));
     beat.job_last = ($urandom_range(15) == 0);
+    beat.transform = ($urandom_range(3) == 0);
     beat.sign_check = 1'b0;
     beat.bits = '0;
     for (int k = 0; k < KtLanesPerBeat; k++) begin
@@ -272,9 +288,15 @@ module tb_demap;
     for (int t = 0; t < KtTags; t++) inflight[t] = 0;
   end
 
+  always_comb begin
+    for (int t = 0; t < KtTags; t++) begin
+      ctx.ctx[t] = '0;
+      ctx.ctx[t].dfts = dfts_layers[t];
+    end
+  end
+
   assign ctx.abort = abort_now;
   assign ctx.valid = '1;
-  assign ctx.ctx = '0;
   assign ctx.err = '0;
   assign ctx.halted = 1'b0;
 
@@ -308,7 +330,7 @@ module tb_demap;
         re.sc <= current.sc;
         re.symbol <= current.symbol;
         re.job_last <= current.job_last;
-        re.transform <= 1'b0;
+        re.transform <= current.transform;
         re.lane <= current.lane;
       end
     end
@@ -324,7 +346,7 @@ module tb_demap;
 
   function automatic bit same_beat(expect_t entry);
     return entry.tag == llr.tag && entry.sc == llr.sc && entry.symbol == llr.symbol &&
-        entry.job_last == llr.job_last && !llr.transform && entry.lane == llr.lane;
+        entry.job_last == llr.job_last && entry.transform == llr.transform && entry.lane == llr.lane;
   endfunction
 
   always @(posedge clk) begin
@@ -449,6 +471,18 @@ module tb_demap;
       drain();
     end
     $display("demap: %0d random beats matched the reference", delivered);
+
+    // raw x~ on retirement beats of DFT-s-OFDM layers, LLRs on transform beats
+    dfts_layers = {16'h0000, 16'hFFFF, 16'h8421, 16'h5A0F};
+    for (int phase = 0; phase < 2; phase++) begin
+      valid_percent = 100;
+      ready_percent = (phase == 0) ? 100 : 40;
+      for (int n = 0; n < 3000; n++) send_queue.push_back(random_beat());
+      drain();
+    end
+    dfts_layers = '0;
+    if (raw_lanes < 1000) $fatal(1, "demap: only %0d raw lanes checked", raw_lanes);
+    $display("demap: %0d raw lanes of DFT-s-OFDM layers matched", raw_lanes);
 
     for (int round = 0; round < 8; round++) begin
       valid_percent = 100;
