@@ -3,6 +3,7 @@ module kt_pack
   import kt_pkg::*;
   import kt_pack_pkg::*;
 #(
+    parameter bit HasIdft     = 1'b1,
     parameter bit HasPrecoder = 1'b1
 ) (
     input logic clk,
@@ -13,6 +14,7 @@ module kt_pack
           kt_llr_if.dst                llr,
           kt_stat_if.dst               stat,
           kt_prec_if.dst               prec,
+          kt_dfts_if.packer            dfts,
           kt_wr_if.client              wr,
           kt_done_if.src               done,
     input logic           [KtTags-1:0] pipe_busy
@@ -112,7 +114,13 @@ module kt_pack
   logic           [      1:0]                    groups_held;
   logic                                          group_push_ready;
 
-  kt_pack_fill u_fill (
+  logic               pass_in_valid;
+  logic               pass_in_ready;
+  kt_pack_pass_beat_t pass_in_beat;
+
+  kt_pack_fill #(
+      .HasIdft(HasIdft)
+  ) u_fill (
       .clk        (clk),
       .rst_n      (rst_n),
       .ctx        (ctx),
@@ -127,7 +135,10 @@ module kt_pack
       .bank_data  (fill_data),
       .groups_held(groups_held),
       .group_valid(group_push),
-      .group      (group_new)
+      .group      (group_new),
+      .pass_valid (pass_in_valid),
+      .pass_ready (pass_in_ready),
+      .pass_beat  (pass_in_beat)
   );
 
   kt_fifo #(
@@ -180,6 +191,7 @@ module kt_pack
   logic [      KtTagW-1:0] run_tag;
   logic [     KtAddrW-1:0] run_addr;
   logic [    KtBeatsW-1:0] run_beats;
+  logic                    run_scratch;
   logic                    run_take;
   logic                    llr_data_valid;
   logic [   KtWrDataW-1:0] llr_data;
@@ -187,7 +199,9 @@ module kt_pack
   logic                    llr_last;
   logic                    llr_pop;
 
-  kt_pack_drain u_drain (
+  kt_pack_drain #(
+      .HasIdft(HasIdft)
+  ) u_drain (
       .clk          (clk),
       .rst_n        (rst_n),
       .ctx          (ctx),
@@ -202,6 +216,7 @@ module kt_pack
       .run_tag      (run_tag),
       .run_addr     (run_addr),
       .run_beats    (run_beats),
+      .run_scratch  (run_scratch),
       .run_take     (run_take),
       .data_valid   (llr_data_valid),
       .data         (llr_data),
@@ -225,9 +240,13 @@ module kt_pack
   logic [               15:0]       snap_failed;
   logic [               15:0]       snap_promoted;
   logic [    KtMaxLayers-1:0][31:0] snap_sinr;
+  logic                             snap_final;
   logic                             snap_release;
+  logic                             scale_start;
 
-  kt_pack_stat u_stat (
+  kt_pack_stat #(
+      .HasIdft(HasIdft)
+  ) u_stat (
       .clk          (clk),
       .rst_n        (rst_n),
       .ctx          (ctx),
@@ -250,8 +269,71 @@ module kt_pack
       .snap_failed  (snap_failed),
       .snap_promoted(snap_promoted),
       .snap_sinr    (snap_sinr),
-      .snap_release (snap_release)
+      .snap_final   (snap_final),
+      .snap_release (snap_release),
+      .rho_valid    (dfts.sinr_valid),
+      .rho_layer    (dfts.sinr_layer),
+      .rho_bar      (dfts.sinr_rho),
+      .scale_start  (scale_start)
   );
+
+  // TRANSFORM PASS LLRS
+  logic                    pass_run_valid;
+  logic [      KtTagW-1:0] pass_run_tag;
+  logic [     KtAddrW-1:0] pass_run_addr;
+  logic [    KtBeatsW-1:0] pass_run_beats;
+  logic                    pass_run_take;
+  logic                    pass_data_valid;
+  logic [   KtWrDataW-1:0] pass_data;
+  logic [PackGranules-1:0] pass_granules;
+  logic                    pass_data_last;
+  logic                    pass_pop;
+  logic                    pass_held_valid;
+  logic [      KtTagW-1:0] pass_held_tag;
+  logic                    pass_last_valid;
+  logic [      KtTagW-1:0] pass_last_tag;
+
+  if (HasIdft) begin : g_pass
+    kt_pack_pass u_pass (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .ctx          (ctx),
+        .beat_valid   (pass_in_valid),
+        .beat_ready   (pass_in_ready),
+        .beat         (pass_in_beat),
+        .run_valid    (pass_run_valid),
+        .run_tag      (pass_run_tag),
+        .run_addr     (pass_run_addr),
+        .run_beats    (pass_run_beats),
+        .run_take     (pass_run_take),
+        .data_valid   (pass_data_valid),
+        .data         (pass_data),
+        .data_granules(pass_granules),
+        .data_last    (pass_data_last),
+        .data_pop     (pass_pop),
+        .held_valid   (pass_held_valid),
+        .held_tag     (pass_held_tag),
+        .last_valid   (pass_last_valid),
+        .last_tag     (pass_last_tag)
+    );
+  end else begin : g_no_pass
+    logic unused_pass;
+
+    assign pass_in_ready = 1'b0;
+    assign pass_run_valid = 1'b0;
+    assign pass_run_tag = '0;
+    assign pass_run_addr = '0;
+    assign pass_run_beats = '0;
+    assign pass_data_valid = 1'b0;
+    assign pass_data = '0;
+    assign pass_granules = '0;
+    assign pass_data_last = 1'b0;
+    assign pass_held_valid = 1'b0;
+    assign pass_held_tag = '0;
+    assign pass_last_valid = 1'b0;
+    assign pass_last_tag = '0;
+    assign unused_pass = ^{pass_in_valid, pass_in_beat, pass_run_take, pass_pop};
+  end
 
   // PRECODER LINES
   // The blocks of a job lie back to back from PRECODER_ADDR, so line n of RB r
@@ -344,16 +426,24 @@ module kt_pack
   logic                             status_ready;
   logic          [       KtRbW-1:0] blocks_q;  // precoder blocks of the job written
   logic                             blocks_wait;
+  logic                             pass_done_q;  // last beat of the job's transform pass packed
+  logic                             pass_wait;
+  logic                             cur_dfts;
 
   assign cur_err = ctx.err[cur_job.tag];
 
   // An aborted job may still have tokens upstream, so its status waits for pipe_busy to fall.
   assign cur_drained = (fill_rd_q != done_rd_q) && (stat_rd_q != done_rd_q) &&
       !(group_valid && (group_head.tag == cur_job.tag)) && !(line_valid && (line_tag == cur_job.tag)) &&
-      !(prec_held_valid && (prec_held_tag == cur_job.tag)) && !req_q_valid && (outstanding_q == '0);
+      !(prec_held_valid && (prec_held_tag == cur_job.tag)) &&
+      !(pass_held_valid && (pass_held_tag == cur_job.tag)) && !req_q_valid && (outstanding_q == '0);
   assign blocks_wait = HasPrecoder && ctx.ctx[cur_job.tag].precoder_en && !cur_job.no_data &&
       !ctx.abort[cur_job.tag] && (blocks_q != ctx.ctx[cur_job.tag].rb_count);
-  assign status_ready = (st_q == StCollect) && cur_valid && cur_drained && !blocks_wait &&
+  // A job with DFT-s-OFDM layers reports once its transform pass has ended and
+  // the SINR sums of those layers are formed.
+  assign pass_wait = cur_dfts && !ctx.abort[cur_job.tag] && (!pass_done_q || !snap_final);
+  assign scale_start = pass_done_q && snap_valid && (snap_tag == cur_job.tag);
+  assign status_ready = (st_q == StCollect) && cur_valid && cur_drained && !blocks_wait && !pass_wait &&
       (cur_job.no_data || !ctx.abort[cur_job.tag] || !pipe_busy[cur_job.tag]);
 
   kt_code_e    code_new;
@@ -445,6 +535,7 @@ module kt_pack
   logic                                   fault_committed_q;
   logic                                   fault_ok;
   logic                                   prec_ok;
+  logic                                   pass_ok;
   logic                                   llr_ok;
   logic                                   req_fire;
   logic        [             KtAddrW-1:0] req_addr_q;
@@ -459,9 +550,11 @@ module kt_pack
   assign status_load = req_load && status_ready;
   assign fault_ok = line_valid && (line_tag == cur_job.tag) && !fault_committed_q && !ctx.abort[line_tag];
   assign prec_ok = prec_run_valid && (prec_run_tag == cur_job.tag);
+  assign pass_ok = pass_run_valid && (pass_run_tag == cur_job.tag);
   assign llr_ok = run_valid && (run_tag == cur_job.tag);
   assign prec_run_take = req_load && !status_ready && !fault_ok && prec_ok;
-  assign run_take = req_load && !status_ready && !fault_ok && !prec_ok && llr_ok;
+  assign pass_run_take = req_load && !status_ready && !fault_ok && !prec_ok && pass_ok;
+  assign run_take = req_load && !status_ready && !fault_ok && !prec_ok && !pass_ok && llr_ok;
 
   // a request already shown stays up through a halt, as the handshake requires
   logic req_shown_q;
@@ -490,7 +583,7 @@ module kt_pack
       req_source_q <= SrcDrain;
     end else if (req_fire) begin
       req_q_valid <= 1'b0;
-    end else if (req_load && (status_ready || fault_ok || prec_ok || llr_ok)) begin
+    end else if (req_load && (status_ready || fault_ok || prec_ok || pass_ok || llr_ok)) begin
       req_q_valid <= 1'b1;
       req_tag_q   <= cur_job.tag;
       if (status_ready) begin
@@ -508,10 +601,15 @@ module kt_pack
         req_beats_q  <= prec_run_beats;
         req_kind_q   <= KT_WR_PRECODER;
         req_source_q <= SrcPrec;
+      end else if (pass_ok) begin
+        req_addr_q   <= pass_run_addr;
+        req_beats_q  <= pass_run_beats;
+        req_kind_q   <= KT_WR_LLR;
+        req_source_q <= SrcPass;
       end else begin
         req_addr_q   <= run_addr;
         req_beats_q  <= run_beats;
-        req_kind_q   <= KT_WR_LLR;
+        req_kind_q   <= run_scratch ? KT_WR_SCRATCH : KT_WR_LLR;
         req_source_q <= SrcDrain;
       end
     end
@@ -572,6 +670,14 @@ module kt_pack
           wr.w_strb  = '1;
           wr.w_last  = prec_data_last;
         end
+        SrcPass: begin
+          wr.w_valid = pass_data_valid;
+          wr.w_data  = pass_data;
+          for (int granule = 0; granule < PackGranules; granule++) begin
+            wr.w_strb[8*granule+:8] = {8{pass_granules[granule]}};
+          end
+          wr.w_last = pass_data_last;
+        end
         default: begin
           wr.w_valid = 1'b1;
           wr.w_data  = status_data;
@@ -585,6 +691,7 @@ module kt_pack
   assign w_fire = wr.w_valid && wr.w_ready;
   assign llr_pop = w_fire && (order_source == SrcDrain);
   assign prec_pop = w_fire && (order_source == SrcPrec);
+  assign pass_pop = w_fire && (order_source == SrcPass);
   assign fault_drop = line_valid && !fault_committed_q && ctx.abort[line_tag];
   assign line_pop = (w_fire && (order_source == SrcFault)) || fault_drop;
 
@@ -599,6 +706,16 @@ module kt_pack
         fault_committed_q <= 1'b0;
       end
       if (w_fire && (order_source == SrcStatus)) status_beat_q <= !status_beat_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_done_q <= 1'b0;
+    end else if (done_next) begin
+      pass_done_q <= 1'b0;
+    end else if (pass_last_valid && (pass_last_tag == cur_job.tag)) begin
+      pass_done_q <= 1'b1;
     end
   end
 
@@ -647,6 +764,36 @@ module kt_pack
       end else if (wr.b_valid && (wr.b_kind != KT_WR_STATUS) && (wr.b_detail > worst_q)) begin
         worst_q <= wr.b_detail;
       end
+    end
+  end
+
+  // SCRATCH FENCE
+  // Only the oldest job writes, so once its retirement beats have left the
+  // gather and no scratch write is pending, every scratch row of the job is in
+  // memory. The transform pass may then read it back.
+  logic [OutstandingW-1:0] scratch_out_q;  // scratch writes without completion
+  logic                    fenced_q;
+  logic                    fence_ready;
+
+  assign cur_dfts = HasIdft && !cur_job.no_data &&
+      ((ctx.ctx[cur_job.tag].dfts & kt_layer_mask(ctx.ctx[cur_job.tag].layers)) != '0);
+  assign fence_ready = cur_valid && cur_dfts && !fenced_q && !ctx.abort[cur_job.tag] &&
+      (fill_rd_q != done_rd_q) && !(group_valid && (group_head.tag == cur_job.tag)) &&
+      !(req_q_valid && (req_kind_q == KT_WR_SCRATCH)) && (scratch_out_q == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scratch_out_q <= '0;
+      fenced_q <= 1'b0;
+      dfts.fence_valid <= 1'b0;
+      dfts.fence_tag <= '0;
+    end else begin
+      scratch_out_q <= scratch_out_q + OutstandingW'(req_fire && (req_kind_q == KT_WR_SCRATCH)) -
+          OutstandingW'(wr.b_valid && (wr.b_kind == KT_WR_SCRATCH));
+      dfts.fence_valid <= fence_ready;
+      if (fence_ready) dfts.fence_tag <= cur_job.tag;
+      if (done_next) fenced_q <= 1'b0;
+      else if (fence_ready) fenced_q <= 1'b1;
     end
   end
 

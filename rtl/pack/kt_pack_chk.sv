@@ -23,6 +23,7 @@ module kt_pack_chk
     input logic         [         KtScW-1:0] llr_sc,
     input logic         [     KtSymbolW-1:0] llr_symbol,
     input logic                              llr_job_last,
+    input logic                              llr_transform,
     input kt_llr_lane_t [KtLanesPerBeat-1:0] llr_lane,
     input logic                              stat_valid,
     input logic                              stat_ready,
@@ -54,6 +55,13 @@ module kt_pack_chk
     input logic        [     KtTagW-1:0] b_tag,
     input kt_wr_kind_e                   b_kind,
     input logic        [            7:0] b_detail,
+
+    // TRANSFORM PASS LINK
+    input logic                fence_valid,
+    input logic [  KtTagW-1:0] fence_tag,
+    input logic                sinr_valid,
+    input logic [  KtTagW-1:0] sinr_tag,
+    input logic [KtLayerW-1:0] sinr_layer,
 
     // DONE
     input logic                  done_valid,
@@ -356,38 +364,58 @@ module kt_pack_chk
       (longint'(prec_line) < block_bytes(ctx[prec_tag].antennas, ctx[prec_tag].layers) / 64) &&
       (prec_last == (longint'(prec_line) == block_bytes(ctx[prec_tag].antennas, ctx[prec_tag].layers) / 64 - 1)));
 
-  // LLR RUNS
-  // Every (layer, symbol) segment of the oldest job is written as runs that each
-  // start where the previous one ended, so no byte is written twice or skipped.
+  // LLR AND SCRATCH RUNS
+  // Every segment of the oldest job is written as runs that each start where
+  // the previous one ended, so no byte is written twice or skipped. A segment
+  // is the (layer, symbol) row of a CP-OFDM layer or of a scratch row, and the
+  // whole LLR buffer of a DFT-s-OFDM layer, which the transform pass writes in order.
   kt_ctx_t job_ctx;
+  logic [KtMaxLayers-1:0] job_dfts;
   longint row_bytes[KtMaxLayers];  // 12 N Qm
-  logic [KtMaxLayers-1:0][KtSymbols-1:0][31:0] seg_next_q;  // bytes of the segment written
+  longint scratch_row;  // 48 N
+  logic [1:0][KtMaxLayers-1:0][KtSymbols-1:0][31:0] seg_next_q;  // LLR, scratch
   logic [KtLayerW-1:0] run_layer_q;
   logic [KtSymbolW-1:0] run_symbol_q;
   logic [KtAddrW-1:0] beat_addr;
   longint strobe_low;
   longint strobe_high;
+  logic beat_scratch;
   logic [KtLayerW-1:0] start_layer;
   logic [KtSymbolW-1:0] start_symbol;
   longint start_within;  // start byte within its segment
   longint end_within;  // byte after the run within its segment
-  logic llr_beat;
+  longint seg_bytes;  // length of the run's segment
+  logic run_beat;
   logic segments_full;
+  logic scratch_full;
   logic fault_full;
 
   assign job_ctx = ctx[oldest_tag];
+  assign job_dfts = job_ctx.dfts & 16'((17'd1 << job_ctx.layers) - 17'd1);
   assign beat_addr = pend_addr_q[pend_rd_q[$clog2(
       Pending
   )-1:0]] + KtAddrW'(BeatBytes) * KtAddrW'(beat_q);
-  assign llr_beat = w_fire && pend_any && (cur_kind == KT_WR_LLR);
+  assign beat_scratch = (cur_kind == KT_WR_SCRATCH);
+  assign run_beat = w_fire && pend_any && ((cur_kind == KT_WR_LLR) || beat_scratch);
+
+  function automatic longint segment_length(input logic scratch, input logic [KtLayerW-1:0] layer);
+    if (scratch) return scratch_row;
+    if (job_dfts[layer]) return KtSymbols * row_bytes[layer];
+    return row_bytes[layer];
+  endfunction
 
   always_comb begin
     longint offset;
     longint run_base;
+    longint base;
+    longint stride;
     for (int layer = 0; layer < KtMaxLayers; layer++) begin
       row_bytes[layer] = 12 * longint'(job_ctx.rb_count) *
           longint'(kt_qm(kt_mod_e'(job_ctx.modulation[layer])));
     end
+    scratch_row = 48 * longint'(job_ctx.rb_count);
+    base = beat_scratch ? longint'(job_ctx.scratch_addr) : longint'(job_ctx.llr_addr);
+    stride = beat_scratch ? KtSymbols * scratch_row : longint'(job_ctx.llr_stride);
 
     strobe_low  = 0;
     strobe_high = 0;
@@ -398,30 +426,39 @@ module kt_pack_chk
       if (w_strb[index]) strobe_high = longint'(index);
     end
 
-    offset = longint'(beat_addr) + strobe_low - longint'(job_ctx.llr_addr);
+    offset = longint'(beat_addr) + strobe_low - base;
     start_layer = '0;
     start_symbol = '0;
     for (int layer = 1; layer < KtMaxLayers; layer++) begin
-      if (offset >= longint'(job_ctx.llr_stride) * layer) start_layer = KtLayerW'(layer);
+      if (offset >= stride * layer) start_layer = KtLayerW'(layer);
     end
-    offset = offset - longint'(job_ctx.llr_stride) * start_layer;
-    for (int symbol = 1; symbol < KtSymbols; symbol++) begin
-      if (offset >= row_bytes[start_layer] * symbol) start_symbol = KtSymbolW'(symbol);
+    offset = offset - stride * start_layer;
+    if (beat_scratch || !job_dfts[start_layer]) begin
+      for (int symbol = 1; symbol < KtSymbols; symbol++) begin
+        if (offset >= segment_length(beat_scratch, start_layer) * symbol) start_symbol = KtSymbolW'(symbol);
+      end
     end
-    start_within = offset - row_bytes[start_layer] * start_symbol;
+    start_within = offset - segment_length(beat_scratch, start_layer) * start_symbol;
 
     if (first_beat) begin
-      run_base = longint'(job_ctx.llr_stride) * start_layer + row_bytes[start_layer] * start_symbol;
+      run_base = stride * start_layer + segment_length(beat_scratch, start_layer) * start_symbol;
+      seg_bytes = segment_length(beat_scratch, start_layer);
     end else begin
-      run_base = longint'(job_ctx.llr_stride) * run_layer_q + row_bytes[run_layer_q] * run_symbol_q;
+      run_base = stride * run_layer_q + segment_length(beat_scratch, run_layer_q) * run_symbol_q;
+      seg_bytes = segment_length(beat_scratch, run_layer_q);
     end
-    end_within = longint'(beat_addr) + strobe_high + 1 - longint'(job_ctx.llr_addr) - run_base;
+    end_within = longint'(beat_addr) + strobe_high + 1 - base - run_base;
 
     segments_full = 1'b1;
+    scratch_full = 1'b1;
     for (int layer = 0; layer < KtMaxLayers; layer++) begin
       for (int symbol = 0; symbol < KtSymbols; symbol++) begin
-        if ((5'(layer) < job_ctx.layers) && (longint'(seg_next_q[layer][symbol]) != row_bytes[layer])) begin
+        if ((5'(layer) < job_ctx.layers) && (!job_dfts[layer] || (symbol == 0)) &&
+            (longint'(seg_next_q[0][layer][symbol]) != segment_length(1'b0, KtLayerW'(layer)))) begin
           segments_full = 1'b0;
+        end
+        if (job_dfts[layer] && (longint'(seg_next_q[1][layer][symbol]) != scratch_row)) begin
+          scratch_full = 1'b0;
         end
       end
     end
@@ -431,30 +468,149 @@ module kt_pack_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n || done_valid) begin
-      seg_next_q <= '0;
-    end else if (llr_beat) begin
+      for (int kind = 0; kind < 2; kind++) seg_next_q[kind] <= '0;
+    end else if (run_beat) begin
       if (first_beat) begin
-        run_layer_q  <= start_layer;
-        run_symbol_q <= start_symbol;
+        run_layer_q   <= start_layer;
+        run_symbol_q  <= start_symbol;
       end
       if (final_beat) begin
-        if (first_beat) seg_next_q[start_layer][start_symbol] <= 32'(end_within);
-        else seg_next_q[run_layer_q][run_symbol_q] <= 32'(end_within);
+        if (first_beat) seg_next_q[beat_scratch][start_layer][start_symbol] <= 32'(end_within);
+        else seg_next_q[beat_scratch][run_layer_q][run_symbol_q] <= 32'(end_within);
       end
     end
   end
 
   a_llr_run_continues :
-  assert property (llr_beat && first_beat |-> (5'(start_layer) < job_ctx.layers) &&
-      (start_within == longint'(seg_next_q[start_layer][start_symbol])));
+  assert property (run_beat && first_beat |-> (5'(start_layer) < job_ctx.layers) &&
+      (!beat_scratch || job_dfts[start_layer]) &&
+      (start_within == longint'(seg_next_q[beat_scratch][start_layer][start_symbol])));
 
   a_llr_run_in_segment :
-  assert property (llr_beat && final_beat |->
-      end_within <= row_bytes[first_beat ? start_layer : run_layer_q]);
+  assert property (run_beat && final_beat |-> end_within <= seg_bytes);
 
   a_job_complete :
   assert property (done_valid && ((done_code == KT_CODE_OK) || (done_code == KT_CODE_WRITE_ERROR)) &&
-      (job_ctx.early_code == KT_CODE_OK) |-> segments_full && fault_full);
+      (job_ctx.early_code == KT_CODE_OK) |-> segments_full && scratch_full && fault_full);
+
+  // SCRATCH FENCE
+  // One fence per job with DFT-s-OFDM layers, once every scratch row of the
+  // job is written and every scratch write has its completion.
+  logic [7:0] scratch_out_q;
+  logic       fenced_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scratch_out_q <= '0;
+      fenced_q <= 1'b0;
+    end else begin
+      scratch_out_q <= scratch_out_q + 8'(req_fire && (req_kind == KT_WR_SCRATCH)) -
+          8'(b_valid && (b_kind == KT_WR_SCRATCH));
+      if (done_valid) fenced_q <= 1'b0;
+      else if (fence_valid) fenced_q <= 1'b1;
+    end
+  end
+
+  a_fence_after_scratch :
+  assert property (fence_valid |-> any_job && (fence_tag == oldest_tag) && !fenced_q && (job_dfts != '0) &&
+      !abort[fence_tag] && scratch_full && (scratch_out_q == '0) &&
+      !(req_valid && (req_kind == KT_WR_SCRATCH)));
+
+  a_fence_pulse :
+  assert property (fence_valid |=> !fence_valid);
+
+  a_scratch_before_fence :
+  assert property (req_valid && (req_kind == KT_WR_SCRATCH) |-> !fenced_q);
+
+  // TRANSFORM PASS
+  // SINR pulses come after the fence and name a DFT-s-OFDM layer of the oldest
+  // job. Transform beats follow layer by layer, symbol by symbol, four time points each.
+  logic [     KtTagW-1:0] pass_tag_q;
+  logic                   pass_seen_q;
+  logic [   KtLayerW-1:0] pass_layer_q;
+  logic [  KtSymbolW-1:0] pass_symbol_q;
+  logic [      KtScW-1:0] pass_sc_q;
+  logic                   pass_last_q;  // last beat of the oldest job's pass taken
+  logic [  KtSymbolW-1:0] exp_pass_symbol;
+  logic [      KtScW-1:0] exp_pass_sc;
+  logic                   pass_first;
+  logic                   pass_fire;
+  logic [KtMaxLayers-1:0] beat_dfts;
+  logic                   layer_later;
+  logic                   pass_final;
+
+  assign pass_fire = llr_fire && llr_transform && !abort[llr_tag];
+  assign beat_dfts = ctx[llr_tag].dfts & 16'((17'd1 << ctx[llr_tag].layers) - 17'd1);
+  assign pass_first = !pass_seen_q || (llr_tag != pass_tag_q);
+
+  always_comb begin
+    exp_pass_symbol = pass_symbol_q;
+    exp_pass_sc = pass_sc_q + KtScW'(KtLanesPerBeat);
+    if (32'(exp_pass_sc) == 12 * 32'(ctx[llr_tag].rb_count)) begin
+      exp_pass_sc = '0;
+      exp_pass_symbol = pass_symbol_q + 1'b1;
+    end
+    // the next layer is any later DFT-s-OFDM layer with none in between
+    layer_later = (llr_lane[0].layer > pass_layer_q);
+    for (int layer = 0; layer < KtMaxLayers; layer++) begin
+      if ((KtLayerW'(layer) > pass_layer_q) && (KtLayerW'(layer) < llr_lane[0].layer) && beat_dfts[layer]) begin
+        layer_later = 1'b0;
+      end
+    end
+    pass_final = 1'b1;
+    for (int layer = 0; layer < KtMaxLayers; layer++) begin
+      if ((KtLayerW'(layer) > llr_lane[0].layer) && beat_dfts[layer]) pass_final = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_seen_q <= 1'b0;
+      pass_last_q <= 1'b0;
+    end else begin
+      if (pass_fire) begin
+        pass_seen_q   <= 1'b1;
+        pass_tag_q    <= llr_tag;
+        pass_layer_q  <= llr_lane[0].layer;
+        pass_symbol_q <= llr_symbol;
+        pass_sc_q     <= llr_sc;
+        if (llr_job_last) pass_last_q <= 1'b1;
+      end
+      if (job_valid && job_ready && (job_tag == pass_tag_q)) pass_seen_q <= 1'b0;
+      if (done_valid) pass_last_q <= 1'b0;
+    end
+  end
+
+  a_sinr_after_fence :
+  assert property (sinr_valid |-> any_job && (sinr_tag == oldest_tag) && fenced_q && job_dfts[sinr_layer]);
+
+  a_pass_after_fence :
+  assert property (pass_fire |-> any_job && (llr_tag == oldest_tag) && fenced_q);
+
+  a_pass_lanes :
+  assert property (pass_fire |-> (llr_sc[1:0] == 2'd0) && beat_dfts[llr_lane[0].layer] &&
+      llr_lane[0].valid && (llr_lane[1].valid && llr_lane[1].layer == llr_lane[0].layer) &&
+      (llr_lane[2].valid && llr_lane[2].layer == llr_lane[0].layer) &&
+      (llr_lane[3].valid && llr_lane[3].layer == llr_lane[0].layer) &&
+      (llr_lane[0].modulation == kt_mod_e'(ctx[llr_tag].modulation[llr_lane[0].layer])) &&
+      (llr_lane[1].modulation == llr_lane[0].modulation) &&
+      (llr_lane[2].modulation == llr_lane[0].modulation) &&
+      (llr_lane[3].modulation == llr_lane[0].modulation));
+
+  a_pass_order :
+  assert property (pass_fire |-> (llr_symbol < 4'(KtSymbols)) && (pass_first ?
+      (llr_sc == '0) && (llr_symbol == '0) && (beat_dfts & kt_pack_pkg::kt_layer_mask(5'(llr_lane[0].layer))) == '0 :
+      (exp_pass_symbol == 4'(KtSymbols)) ?
+      (llr_sc == '0) && (llr_symbol == '0) && layer_later :
+      (llr_lane[0].layer == pass_layer_q) && (llr_symbol == exp_pass_symbol) && (llr_sc == exp_pass_sc)));
+
+  a_pass_job_last :
+  assert property (pass_fire |-> llr_job_last == (pass_final && (llr_symbol == 4'(KtSymbols - 1)) &&
+      (32'(llr_sc) + KtLanesPerBeat == 12 * 32'(ctx[llr_tag].rb_count))));
+
+  a_status_after_pass :
+  assert property (req_valid && (req_kind == KT_WR_STATUS) && (ctx[req_tag].early_code == KT_CODE_OK) &&
+      !abort[req_tag] && (job_dfts != '0) |-> pass_last_q);
 
   // COMPLETIONS AND DONE
   a_completion_expected :
@@ -511,7 +667,7 @@ module kt_pack_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       llr_seen_q <= 1'b0;
-    end else if (llr_fire && !abort[llr_tag]) begin
+    end else if (llr_fire && !llr_transform && !abort[llr_tag]) begin
       llr_seen_q <= 1'b1;
       llr_tag_q <= llr_tag;
       llr_sc_q <= llr_sc;
@@ -521,10 +677,10 @@ module kt_pack_chk
   end
 
   a_llr_order :
-  assert property (llr_fire && !abort[llr_tag] |-> (llr_sc == exp_sc) && (llr_symbol == exp_symbol));
+  assert property (llr_fire && !llr_transform && !abort[llr_tag] |-> (llr_sc == exp_sc) && (llr_symbol == exp_symbol));
 
   a_llr_job_last :
-  assert property (llr_fire && !abort[llr_tag] |-> llr_job_last == ((exp_quad == quads - 3'd1) &&
+  assert property (llr_fire && !llr_transform && !abort[llr_tag] |-> llr_job_last == ((exp_quad == quads - 3'd1) &&
       (llr_symbol == 4'(KtSymbols - 1)) &&
       (32'(llr_sc) == 12 * 32'(ctx[llr_tag].rb_count) - 1)));
 
@@ -533,7 +689,7 @@ module kt_pack_chk
     assign layer = {exp_quad, 2'(lane)};
 
     a_lane_layer :
-    assert property (llr_fire && !abort[llr_tag] |-> (llr_lane[lane].valid == (layer < ctx[llr_tag].layers)) &&
+    assert property (llr_fire && !llr_transform && !abort[llr_tag] |-> (llr_lane[lane].valid == (layer < ctx[llr_tag].layers)) &&
         (!llr_lane[lane].valid || ((llr_lane[lane].layer == layer[3:0]) &&
         (llr_lane[lane].modulation == kt_mod_e'(ctx[llr_tag].modulation[layer[3:0]])))));
   end
@@ -590,6 +746,18 @@ module kt_pack_chk
 
   c_precoder_held :
   cover property (prec_valid && !prec_ready);
+
+  c_fence :
+  cover property (fence_valid);
+
+  c_scratch_error :
+  cover property (b_valid && (b_kind == KT_WR_SCRATCH) && (b_detail != '0));
+
+  c_pass_error :
+  cover property (b_valid && (b_kind == KT_WR_LLR) && (b_detail != '0) && pass_last_q);
+
+  c_pass_held :
+  cover property (llr_valid && llr_transform && !llr_ready);
 
   c_both_banks :
   cover property (drain_re && (|fill_we));

@@ -2,7 +2,9 @@
 module kt_pack_drain
   import kt_pkg::*;
   import kt_pack_pkg::*;
-(
+#(
+    parameter bit HasIdft = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -24,6 +26,7 @@ module kt_pack_drain
     output logic [  KtTagW-1:0] run_tag,
     output logic [ KtAddrW-1:0] run_addr,
     output logic [KtBeatsW-1:0] run_beats,
+    output logic                run_scratch,  // x~ of a DFT-s-OFDM layer
     input  logic                run_take,
 
     // DATA BEATS
@@ -45,6 +48,7 @@ module kt_pack_drain
     logic                     half;
     logic [KtAddrW-1:0]       addr;        // first line
     logic [KtBeatsW-1:0]      beats;
+    logic                     scratch;
     logic [2:0]               granule;     // first granule within the first line
     kt_mod_e                  modulation;
     logic [1:0]               rotate;      // layer mod 4
@@ -79,7 +83,8 @@ module kt_pack_drain
 
   // RUN GENERATOR
   // One run takes four cycles here and at least four in the reader, so the
-  // generator never limits the drain.
+  // generator never limits the drain. The scratch row of a DFT-s-OFDM layer is
+  // laid out like an LLR row of 4 bytes per RE, so it is packed as 16QAM.
   gen_state_e                     gen_state_q;
   logic       [       KtTagW-1:0] tag_q;
   logic                           half_q;
@@ -89,6 +94,9 @@ module kt_pack_drain
   logic       [     KtLayerW-1:0] layer_q;
   logic       [    KtSymbolW-1:0] symbol_q;
   logic       [      KtAddrW-1:0] layer_addr_q;
+  logic       [      KtAddrW-1:0] scratch_addr_q;  // row of the layer in scratch
+  logic       [             18:0] scratch_step_q;  // 576 N
+  logic                           scratch_q;
   logic       [             15:0] sc_offset_q;  // 12 (N t + first RB of the group)
   logic       [        KtScW-1:0] sc_step_q;  // 12 N
   logic       [PackBankAddrW-1:0] word_q;
@@ -106,6 +114,11 @@ module kt_pack_drain
   run_t                           run_new;
 
 
+  logic    layer_scratch;
+  kt_mod_e layer_mod;
+
+  assign layer_scratch = HasIdft && ctx.ctx[tag_q].dfts[layer_q];
+  assign layer_mod = layer_scratch ? KT_MOD_QAM16 : kt_mod_e'(ctx.ctx[tag_q].modulation[layer_q]);
   assign last_run = (symbol_q == 4'(KtSymbols - 1)) && ({1'b0, layer_q} == layers_q - 5'd1);
   assign run_push = (gen_state_q == GenPush) && !ctx.abort[tag_q] && run_push_ready;
   assign group_release = (gen_state_q == GenFlush) && drained;
@@ -142,6 +155,9 @@ module kt_pack_drain
       layer_q <= '0;
       symbol_q <= '0;
       layer_addr_q <= '0;
+      scratch_addr_q <= '0;
+      scratch_step_q <= '0;
+      scratch_q <= 1'b0;
       sc_offset_q <= '0;
       sc_step_q <= '0;
       word_q <= '0;
@@ -163,15 +179,19 @@ module kt_pack_drain
           layer_q <= '0;
           symbol_q <= '0;
           layer_addr_q <= ctx.ctx[group.tag].llr_addr;
+          scratch_addr_q <= ctx.ctx[group.tag].scratch_addr;
+          scratch_step_q <= 19'({ctx.ctx[group.tag].rb_count, 9'd0}) +
+            19'({ctx.ctx[group.tag].rb_count, 6'd0});
           sc_offset_q <= 16'({group.rb_base, 3'b000}) + 16'({group.rb_base, 2'b00});
           sc_step_q <= KtScW'({ctx.ctx[group.tag].rb_count, 3'b000}) +
             KtScW'({ctx.ctx[group.tag].rb_count, 2'b00});
           word_q <= '0;
         end
         GenOffset: begin
-          mod_q   <= kt_mod_e'(ctx.ctx[tag_q].modulation[layer_q]);
-          reads_q <= PackRunWordsW'({rbs_q, 1'b0}) + PackRunWordsW'(rbs_q);
-          unique case (kt_mod_e'(ctx.ctx[tag_q].modulation[layer_q]))
+          mod_q     <= layer_mod;
+          scratch_q <= layer_scratch;
+          reads_q   <= PackRunWordsW'({rbs_q, 1'b0}) + PackRunWordsW'(rbs_q);
+          unique case (layer_mod)
             KT_MOD_QPSK: begin
               byte_offset_q <= 19'({sc_offset_q, 1'b0});
               length_q <= 12'({rbs_q, 4'b0000}) + 12'({rbs_q, 3'b000});
@@ -190,7 +210,7 @@ module kt_pack_drain
             end
           endcase
         end
-        GenAddr:  start_q <= layer_addr_q + KtAddrW'(byte_offset_q);
+        GenAddr:  start_q <= (scratch_q ? scratch_addr_q : layer_addr_q) + KtAddrW'(byte_offset_q);
         GenBeats: beats_q <= KtBeatsW'((13'(start_q[5:0]) + 13'(length_q) + 13'd63) >> 6);
         GenPush: begin
           if (run_push) begin
@@ -199,10 +219,12 @@ module kt_pack_drain
               layer_q <= '0;
               symbol_q <= symbol_q + 1'b1;
               layer_addr_q <= ctx.ctx[tag_q].llr_addr;
+              scratch_addr_q <= ctx.ctx[tag_q].scratch_addr;
               sc_offset_q <= sc_offset_q + 16'(sc_step_q);
             end else begin
               layer_q <= layer_q + 1'b1;
               layer_addr_q <= layer_addr_q + KtAddrW'(ctx.ctx[tag_q].llr_stride);
+              scratch_addr_q <= scratch_addr_q + KtAddrW'(scratch_step_q);
             end
           end
         end
@@ -216,6 +238,7 @@ module kt_pack_drain
           half: half_q,
           addr: {start_q[KtAddrW-1:6], 6'd0},
           beats: beats_q,
+          scratch: scratch_q,
           granule: start_q[5:3],
           modulation: mod_q,
           rotate: layer_q[1:0],
@@ -243,6 +266,7 @@ module kt_pack_drain
   assign run_tag = run_head.tag;
   assign run_addr = run_head.addr;
   assign run_beats = run_head.beats;
+  assign run_scratch = run_head.scratch;
 
   kt_fifo #(
       .WIDTH($bits(run_t)),

@@ -2,7 +2,9 @@
 module kt_pack_fill
   import kt_pkg::*;
   import kt_pack_pkg::*;
-(
+#(
+    parameter bit HasIdft = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -24,14 +26,26 @@ module kt_pack_fill
     // FULL GROUPS
     input  logic           [1:0] groups_held,
     output logic                 group_valid,
-    output kt_pack_group_t       group
+    output kt_pack_group_t       group,
+
+    // TRANSFORM BEATS
+    output logic               pass_valid,
+    input  logic               pass_ready,
+    output kt_pack_pass_beat_t pass_beat
 );
 
   localparam int Lanes = KtLanesPerBeat;
 
-  // Positions come from the fill side's own counters, so only the tag and the LLRs are kept.
+  // Positions of retirement beats come from the fill side's own counters, and
+  // only transform beats keep theirs.
   typedef struct packed {
     logic [KtTagW-1:0]               tag;
+    logic                            transform;
+    logic [KtSymbolW-1:0]            symbol;
+    logic [KtScW-1:0]                sc;
+    logic                            job_last;
+    logic [KtLayerW-1:0]             layer;
+    kt_mod_e                         modulation;
     logic [Lanes-1:0][PackWordW-1:0] llr;
   } beat_t;
 
@@ -49,6 +63,12 @@ module kt_pack_fill
 
   always_comb begin
     beat_in.tag = llr.tag;
+    beat_in.transform = HasIdft && llr.transform;
+    beat_in.symbol = HasIdft ? llr.symbol : '0;
+    beat_in.sc = HasIdft ? llr.sc : '0;
+    beat_in.job_last = HasIdft && llr.job_last;
+    beat_in.layer = HasIdft ? llr.lane[0].layer : '0;
+    beat_in.modulation = HasIdft ? llr.lane[0].modulation : KT_MOD_QPSK;
     for (int lane = 0; lane < Lanes; lane++) beat_in.llr[lane] = llr.lane[lane].llr;
   end
 
@@ -107,10 +127,22 @@ module kt_pack_fill
   assign held_full = (3'(groups_held) + 3'(close_pending)) >= 3'd2;
 
   // Tokens of an aborted job are taken and dropped wherever the fill side is.
+  // Transform beats pass by the gather, whatever job the fill side is on.
   assign drop = beat_valid && ctx.abort[beat.tag];
-  assign accept = beat_valid && !drop && (state_q == FillRun) && (beat.tag == tag_q) &&
-      !ctx.abort[tag_q] && !held_full;
-  assign beat_ready = drop || accept;
+  assign accept = beat_valid && !drop && !beat.transform && (state_q == FillRun) &&
+      (beat.tag == tag_q) && !ctx.abort[tag_q] && !held_full;
+  assign pass_valid = beat_valid && !drop && beat.transform;
+  assign beat_ready = drop || accept || (pass_valid && pass_ready);
+
+  assign pass_beat = '{
+          tag: beat.tag,
+          symbol: beat.symbol,
+          sc: beat.sc,
+          job_last: beat.job_last,
+          layer: beat.layer,
+          modulation: beat.modulation,
+          llr: beat.llr
+      };
 
   assign quad_end = (quad_q == geom_q.beats - 3'd1);
   assign symbol_end = quad_end && (symbol_q == 4'(KtSymbols - 1));

@@ -33,6 +33,22 @@ package kt_pack_pkg;
     logic [PackRunWordsW-1:0] run_words;
   } kt_pack_group_t;
 
+  // one beat of the transform pass: time points n to n + 3 of one layer and symbol
+  typedef struct packed {
+    logic [KtTagW-1:0]                        tag;
+    logic [KtSymbolW-1:0]                     symbol;
+    logic [KtScW-1:0]                         sc;       // n
+    logic                                     job_last;
+    logic [KtLayerW-1:0]                      layer;
+    kt_mod_e                                  modulation;
+    logic [KtLanesPerBeat-1:0][PackWordW-1:0] llr;
+  } kt_pack_pass_beat_t;
+
+  // layers below U
+  function automatic logic [KtMaxLayers-1:0] kt_layer_mask(input logic [4:0] layers);
+    return KtMaxLayers'((17'd1 << layers) - 17'd1);
+  endfunction
+
   // G is the most RBs whose U x 144 layer-REs fit the 4608 words of a bank.
   function automatic kt_pack_geom_t kt_pack_geom(input logic [4:0] layers);
     kt_pack_geom_t geom;

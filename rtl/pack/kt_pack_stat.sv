@@ -2,7 +2,9 @@
 module kt_pack_stat
   import kt_pkg::*;
   import kt_pack_pkg::*;
-(
+#(
+    parameter bit HasIdft = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
@@ -32,7 +34,14 @@ module kt_pack_stat
     output logic [           15:0]       snap_failed,
     output logic [           15:0]       snap_promoted,
     output logic [KtMaxLayers-1:0][31:0] snap_sinr,
-    input  logic                         snap_release
+    output logic                         snap_final,  // SINR sums of DFT-s-OFDM layers formed
+    input  logic                         snap_release,
+
+    // AVERAGED SINR OF DFT-S-OFDM LAYERS
+    input logic                  rho_valid,
+    input logic [  KtLayerW-1:0] rho_layer,
+    input logic [    KtRhoW-1:0] rho_bar,
+    input logic                  scale_start  // every rho_bar of the snapshot's job has arrived
 );
 
   localparam int LineDepth = 2;
@@ -147,7 +156,10 @@ module kt_pack_stat
   end
 
   // TOTALS
-  totals_t totals_next;
+  // A DFT-s-OFDM layer counts its subcarriers that are not erased, and the
+  // count is multiplied by rho_bar once the transform pass has sent it.
+  totals_t                   totals_next;
+  logic    [KtMaxLayers-1:0] dfts_q;  // DFT-s-OFDM layers of the stat side's job
 
   always_comb begin
     totals_next = totals_q;
@@ -159,7 +171,9 @@ module kt_pack_stat
     for (int layer = 0; layer < KtMaxLayers; layer++) begin
       logic [32:0] sum;
       sum = 33'(totals_q.sinr[layer]);
-      if (rec.sinr_valid[layer] && (5'(layer) < layers_q)) sum = sum + 33'(rec.rho[layer]);
+      if (rec.sinr_valid[layer] && (5'(layer) < layers_q)) begin
+        sum = sum + (dfts_q[layer] ? 33'd1 : 33'(rec.rho[layer]));
+      end
       totals_next.sinr[layer] = sum[32] ? '1 : sum[31:0];
     end
   end
@@ -168,6 +182,7 @@ module kt_pack_stat
     if (!rst_n) begin
       tag_q <= '0;
       layers_q <= '0;
+      dfts_q <= '0;
       sc_q <= '0;
       sc_last_q <= '0;
       entry_q <= '0;
@@ -178,6 +193,7 @@ module kt_pack_stat
       if ((state_q == StatIdle) && job_valid) begin
         tag_q <= job_tag;
         layers_q <= ctx.ctx[job_tag].layers;
+        dfts_q <= HasIdft ? ctx.ctx[job_tag].dfts & kt_layer_mask(ctx.ctx[job_tag].layers) : '0;
         sc_q <= '0;
         sc_last_q <= KtScW'({ctx.ctx[job_tag].rb_count, 3'b000}) +
             KtScW'({ctx.ctx[job_tag].rb_count, 2'b00}) - 1'b1;
@@ -203,17 +219,87 @@ module kt_pack_stat
     if (accept) line_q[entry_q] <= rec.fault;
   end
 
+  logic [KtMaxLayers-1:0] snap_dfts;
+
   always_ff @(posedge clk) begin
     if (accept && rec_end) begin
       snap_tag <= tag_q;
+      snap_dfts <= dfts_q;
       snap_flagged <= totals_next.flagged;
       snap_clipped <= totals_next.clipped;
       snap_loaded <= totals_next.loaded;
       snap_failed <= totals_next.failed;
       snap_promoted <= totals_next.promoted;
-      snap_sinr <= totals_next.sinr;
     end
   end
+
+  // DFT-S-OFDM SINR SUMS
+  // One layer per cycle through one multiplier, the product registered before
+  // it replaces the count. A count of at most 3,276 times a 20-bit rho_bar fits 32 bits.
+  localparam int CountW = 12;
+
+  logic                                     scale_run_q;
+  logic                                     scaled_q;
+  logic                   [   KtLayerW-1:0] scale_layer_q;
+  logic                                     product_valid_q;
+  logic                   [   KtLayerW-1:0] product_layer_q;
+  logic                   [           31:0] product_q;
+  logic [KtMaxLayers-1:0][     KtRhoW-1:0] rho_q;
+
+  if (HasIdft) begin : g_rho
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        rho_q <= '0;
+      end else if (rho_valid) begin
+        rho_q[rho_layer] <= rho_bar;
+      end
+    end
+  end else begin : g_no_rho
+    logic unused_rho;
+    assign rho_q = '0;
+    assign unused_rho = ^{rho_valid, rho_layer, rho_bar};
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scale_run_q <= 1'b0;
+      scaled_q <= 1'b0;
+      scale_layer_q <= '0;
+      product_valid_q <= 1'b0;
+    end else begin
+      product_valid_q <= scale_run_q && snap_dfts[scale_layer_q];
+      if (snap_release) begin
+        scaled_q <= 1'b0;
+      end else if (scale_start && snap_valid && !scale_run_q && !scaled_q) begin
+        scale_run_q <= 1'b1;
+        scale_layer_q <= '0;
+      end else if (scale_run_q) begin
+        scale_layer_q <= scale_layer_q + 1'b1;
+        if (scale_layer_q == KtLayerW'(KtMaxLayers - 1)) begin
+          scale_run_q <= 1'b0;
+          scaled_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scale_run_q) begin
+      product_layer_q <= scale_layer_q;
+      product_q <= 32'(snap_sinr[scale_layer_q][CountW-1:0]) * 32'(rho_q[scale_layer_q]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept && rec_end) begin
+      snap_sinr <= totals_next.sinr;
+    end else if (product_valid_q) begin
+      snap_sinr[product_layer_q] <= product_q;
+    end
+  end
+
+  // The last product lands in the cycle after the run ends, together with scaled_q.
+  assign snap_final = snap_valid && ((snap_dfts == '0) || (scaled_q && !product_valid_q));
 
   // FAULT MAP LINES
   line_t line_new;

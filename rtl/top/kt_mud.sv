@@ -344,7 +344,18 @@ module kt_mud
   assign prec_link.last = 1'b0;
   assign prec_link.data = '0;
 
+  // transform pass link, tied off until the transform pass is connected
+  kt_dfts_if dfts_link ();
+  logic unused_fence;
+
+  assign dfts_link.sinr_valid = 1'b0;
+  assign dfts_link.sinr_tag = '0;
+  assign dfts_link.sinr_layer = '0;
+  assign dfts_link.sinr_rho = '0;
+  assign unused_fence = ^{dfts_link.fence_valid, dfts_link.fence_tag};
+
   kt_pack #(
+      .HasIdft    (KT_HAS_IDFT),
       .HasPrecoder(KT_HAS_PRECODER)
   ) u_pack (
       .clk      (clk),
@@ -354,6 +365,7 @@ module kt_mud
       .llr      (llr_link.dst),
       .stat     (stat_link.dst),
       .prec     (prec_link.dst),
+      .dfts     (dfts_link.packer),
       .wr       (wr_link.client),
       .done     (done_link.src),
       .pipe_busy(pipe_busy)

@@ -25,9 +25,13 @@ module tb_pack;
     int antennas;
     bit precoder_en;
     longint precoder_addr;
+    int dfts;  // DFT-s-OFDM layers
+    longint scratch_addr;
+    int unsigned rho_bar[KtMaxLayers];
+    int pass_abort_beat;
 
     // planned events
-    int abort_mode;  // 0 none, 1 during the LLR stream, 2 after its last beat
+    int abort_mode;  // 0 none, 1 during the LLR stream, 2 after its last beat, 3 in the transform pass
     int abort_beat;
     int extra_tokens;  // tokens still sent after the abort
     kt_code_e abort_code;
@@ -49,6 +53,8 @@ module tb_pack;
     bit llr_done;
     bit stat_done;
     bit prec_done;
+    bit fenced;
+    bit [KtMaxLayers-1:0] dfts_pulsed;
     longint arrival;
     longint status_request;
     int worst;
@@ -60,6 +66,10 @@ module tb_pack;
 
     function int sc_count();
       return 12 * rb_count;
+    endfunction
+
+    function int pass_beats();
+      return $countones(dfts) * KtSymbols * sc_count() / KtLanesPerBeat;
     endfunction
 
     function int block_lines();
@@ -86,6 +96,7 @@ module tb_pack;
   kt_llr_if llr_link ();
   kt_stat_if stat_link ();
   kt_prec_if prec_link ();
+  kt_dfts_if dfts_link ();
   kt_wr_if wr_link ();
   kt_done_if done_link ();
   logic [KtTags-1:0] pipe_busy;
@@ -98,6 +109,7 @@ module tb_pack;
       .llr      (llr_link.dst),
       .stat     (stat_link.dst),
       .prec     (prec_link.dst),
+      .dfts     (dfts_link.packer),
       .wr       (wr_link.client),
       .done     (done_link.src),
       .pipe_busy(pipe_busy)
@@ -138,6 +150,7 @@ module tb_pack;
     job.abort_code = KT_CODE_ABORTED;
     job.antennas = 16 << $urandom_range(2);
     job.precoder_en = ($urandom_range(2) == 0);
+    job.dfts = ($urandom_range(2) == 0) ? $urandom() & 32'hFFFF : 0;
 
     // fixed cases
     case (index)
@@ -172,6 +185,32 @@ module tb_pack;
       5: begin
         job.abort_mode   = 1;
         job.abort_detail = 2;
+      end
+      10: begin
+        job.layers = 5;
+        job.rb_count = 7;
+        job.dfts = 16'h0015;
+        job.write_error = 3;
+      end
+      13: begin
+        job.layers = 16;
+        job.rb_count = 1;
+        job.dfts = 16'hFFFF;
+        for (int layer = 0; layer < KtMaxLayers; layer++) job.mods[layer] = layer % 4;
+      end
+      14: begin
+        job.layers = 2;
+        job.rb_count = 9;
+        job.dfts = 16'h0002;
+        job.abort_mode = 3;
+        job.abort_detail = 2;
+      end
+      16: begin
+        job.layers = 3;
+        job.rb_count = 45;
+        job.dfts = 16'h0004;
+        job.precoder_en = 1'b1;
+        job.antennas = 32;
       end
       7: begin
         job.precoder_en = 1'b1;
@@ -212,8 +251,14 @@ module tb_pack;
       end
       default: ;
     endcase
+    job.dfts &= (1 << job.layers) - 1;
+    if (job.no_data) job.dfts = 0;
     if (job.abort_mode == 1 && index != 23) begin
       job.abort_beat = $urandom_range(job.sc_count() * KtSymbols * job.quads() - 1);
+    end
+    if (job.abort_mode == 3) job.pass_abort_beat = $urandom_range(job.pass_beats() - 1);
+    for (int layer = 0; layer < KtMaxLayers; layer++) begin
+      job.rho_bar[layer] = ($urandom_range(5) == 0) ? 20'hF_FFFF : $urandom_range(20'hF_FFFF);
     end
     job.extra_tokens = $urandom_range(20);
     job.abort_addr = {$urandom(), $urandom()} & 40'hFF_FFFF_FFC0;
@@ -228,7 +273,9 @@ module tb_pack;
     job.status_addr = round_up(job.fault_addr + 48 * job.rb_count, 64) + 64 * $urandom_range(1) +
         $urandom_range(63);
     job.precoder_addr = round_up(job.status_addr + 128, 64) + 64 * $urandom_range(1) + $urandom_range(63);
-    next_free = round_up(job.precoder_addr, 64) + job.rb_count * 64 * job.block_lines();
+    job.scratch_addr = round_up(job.precoder_addr, 64) + job.rb_count * 64 * job.block_lines() +
+        64 * $urandom_range(3);
+    next_free = job.scratch_addr + 576 * job.rb_count * job.layers;
 
     // subcarrier records
     job.fault = new[job.sc_count()];
@@ -277,6 +324,8 @@ module tb_pack;
     context_value.antennas = 7'(job.antennas);
     context_value.precoder_en = job.precoder_en;
     context_value.precoder_addr = KtAddrW'(job.precoder_addr);
+    context_value.dfts = 16'(job.dfts);
+    context_value.scratch_addr = KtAddrW'(job.scratch_addr);
     context_value.rb_count = KtRbW'(job.rb_count);
     for (int layer = 0; layer < KtMaxLayers; layer++)
     context_value.modulation[layer] = 2'(job.mods[layer]);
@@ -378,6 +427,9 @@ module tb_pack;
   end
 
   // LLR SOURCE
+  // Retirement beats of a job, then, for a job with DFT-s-OFDM layers, its
+  // transform pass once the packer has fenced the scratch rows. Nothing of the
+  // next job is sent meanwhile, as the scheduler holds it back.
   int llr_job;
   int llr_sc;
   int llr_symbol;
@@ -386,10 +438,40 @@ module tb_pack;
   int llr_extra;
   int llr_beats;
   int llr_dropped_sent;
+  bit in_pass;
+  int pass_layer;
+  int pass_symbol;
+  int pass_n;
+  int pass_sent;
+  int pass_beats_total;
+  int sinr_pulses;
+  int fences;
+
+  function automatic byte unsigned raw_value(int job, int layer, int symbol, int sc, int byte_index);
+    return llr_value(job + 8192, layer, symbol, sc, byte_index);
+  endfunction
+
+  function automatic int next_dfts_layer(pack_job job, int after);
+    for (int layer = after + 1; layer < job.layers; layer++) if (job.dfts[layer]) return layer;
+    return -1;
+  endfunction
 
   task automatic llr_advance(pack_job job);
     llr_sent++;
     if (job.aborted) llr_extra++;
+    if (in_pass) begin
+      pass_sent++;
+      pass_n += KtLanesPerBeat;
+      if (pass_n == job.sc_count()) begin
+        pass_n = 0;
+        pass_symbol++;
+        if (pass_symbol == KtSymbols) begin
+          pass_symbol = 0;
+          pass_layer  = next_dfts_layer(job, pass_layer);
+        end
+      end
+      return;
+    end
     llr_quad++;
     if (llr_quad == job.quads()) begin
       llr_quad = 0;
@@ -401,7 +483,11 @@ module tb_pack;
     end
   endtask
 
+  // SINR pulses and the first transform beat follow the fence after a random wait.
+  int pass_wait;
+
   always @(posedge clk) begin
+    dfts_link.sinr_valid <= 1'b0;
     if (!rst_n) begin
       llr_link.valid <= 1'b0;
       llr_job = 0;
@@ -410,10 +496,25 @@ module tb_pack;
       llr_quad = 0;
       llr_sent = 0;
       llr_extra = 0;
+      in_pass = 1'b0;
     end else begin
+      if (dfts_link.fence_valid) begin
+        pack_job job;
+        job = jobs[llr_job];
+        fences++;
+        if (llr_job != done_index || int'(dfts_link.fence_tag) != job.tag || job.dfts == 0 ||
+            job.fenced || llr_sc != job.sc_count()) begin
+          $fatal(1, "pack: fence of tag %0d while job %0d streams and job %0d is unfinished",
+                 dfts_link.fence_tag, llr_job, done_index);
+        end
+        check_scratch_written(job);
+        job.fenced = 1'b1;
+        pass_wait = $urandom_range(60, 1);
+      end
       if (llr_link.valid && llr_link.ready) begin
         llr_beats++;
         if (jobs[llr_job].aborted) llr_dropped_sent++;
+        if (llr_link.transform) pass_beats_total++;
         llr_advance(jobs[llr_job]);
       end
       if (!llr_link.valid || llr_link.ready) begin
@@ -421,12 +522,18 @@ module tb_pack;
         if (llr_job < job_count && jobs[llr_job].handed) begin
           pack_job job;
           bit finished;
+          bit retired;
           job = jobs[llr_job];
-          finished = job.no_data || (llr_sc == job.sc_count()) || (job.aborted && llr_extra >= job.extra_tokens);
+          retired = (llr_sc == job.sc_count());
+          finished = job.no_data || (job.aborted && (llr_extra >= job.extra_tokens || (retired && !in_pass))) ||
+              (retired && (job.dfts == 0 || (in_pass && pass_layer < 0)));
           if (job.abort_mode == 1 && llr_sent == job.abort_beat && !abort_request[llr_job]) begin
             abort_request[llr_job] = 1'b1;
           end
-          if (job.abort_mode == 2 && llr_sc == job.sc_count() && !abort_request[llr_job]) begin
+          if (job.abort_mode == 2 && retired && !abort_request[llr_job]) begin
+            abort_request[llr_job] = 1'b1;
+          end
+          if (job.abort_mode == 3 && in_pass && pass_sent == job.pass_abort_beat && !abort_request[llr_job]) begin
             abort_request[llr_job] = 1'b1;
           end
           if (finished) begin
@@ -437,26 +544,77 @@ module tb_pack;
             llr_quad = 0;
             llr_sent = 0;
             llr_extra = 0;
+            in_pass = 1'b0;
+          end else if (retired && !in_pass) begin
+            // the pass starts with one SINR pulse per DFT-s-OFDM layer
+            if (job.fenced && !job.aborted) begin
+              if (pass_wait > 0) begin
+                pass_wait--;
+              end else begin
+                for (int layer = 0; layer < KtMaxLayers; layer++) begin
+                  if (job.dfts[layer] && !job.dfts_pulsed[layer]) begin
+                    dfts_link.sinr_valid <= 1'b1;
+                    dfts_link.sinr_tag <= KtTagW'(job.tag);
+                    dfts_link.sinr_layer <= KtLayerW'(layer);
+                    dfts_link.sinr_rho <= KtRhoW'(job.rho_bar[layer]);
+                    sinr_pulses++;
+                    job.dfts_pulsed[layer] = 1'b1;
+                    if (job.dfts_pulsed == job.dfts) begin
+                      in_pass = 1'b1;
+                      pass_layer = next_dfts_layer(job, -1);
+                      pass_symbol = 0;
+                      pass_n = 0;
+                      pass_sent = 0;
+                    end
+                    break;
+                  end
+                end
+              end
+            end
           end else if ($urandom_range(99) >= job.gap_percent) begin
             llr_link.valid <= 1'b1;
             llr_link.tag <= KtTagW'(job.tag);
-            llr_link.sc <= KtScW'(llr_sc);
-            llr_link.symbol <= KtSymbolW'(llr_symbol);
-            llr_link.job_last <= (llr_sc == job.sc_count() - 1) && (llr_symbol == KtSymbols - 1) &&
-                (llr_quad == job.quads() - 1);
-            llr_link.transform <= 1'b0;
-            for (int lane = 0; lane < KtLanesPerBeat; lane++) begin
-              int layer;
-              kt_llr_lane_t lane_value;
-              layer = 4 * llr_quad + lane;
-              lane_value.valid = (layer < job.layers);
-              lane_value.layer = KtLayerW'(layer);
-              lane_value.modulation = kt_mod_e'(job.mods[layer%KtMaxLayers]);
-              for (int bit_index = 0; bit_index < KtMaxQm; bit_index++) begin
-                lane_value.llr[bit_index] = (layer < job.layers && bit_index < job.qm(layer)) ?
-                    llr_value(job.index, layer, llr_symbol, llr_sc, bit_index) : 8'($urandom());
+            if (in_pass) begin
+              llr_link.sc <= KtScW'(pass_n);
+              llr_link.symbol <= KtSymbolW'(pass_symbol);
+              llr_link.job_last <= (next_dfts_layer(job, pass_layer) < 0) && (pass_symbol == KtSymbols - 1) &&
+                  (pass_n + KtLanesPerBeat == job.sc_count());
+              llr_link.transform <= 1'b1;
+              for (int lane = 0; lane < KtLanesPerBeat; lane++) begin
+                kt_llr_lane_t lane_value;
+                lane_value.valid = 1'b1;
+                lane_value.layer = KtLayerW'(pass_layer);
+                lane_value.modulation = kt_mod_e'(job.mods[pass_layer]);
+                for (int bit_index = 0; bit_index < KtMaxQm; bit_index++) begin
+                  lane_value.llr[bit_index] = (bit_index < job.qm(pass_layer)) ?
+                      llr_value(job.index, pass_layer, pass_symbol, pass_n + lane, bit_index) : 8'($urandom());
+                end
+                llr_link.lane[lane] <= lane_value;
               end
-              llr_link.lane[lane] <= lane_value;
+            end else begin
+              llr_link.sc <= KtScW'(llr_sc);
+              llr_link.symbol <= KtSymbolW'(llr_symbol);
+              llr_link.job_last <= (llr_sc == job.sc_count() - 1) && (llr_symbol == KtSymbols - 1) &&
+                  (llr_quad == job.quads() - 1);
+              llr_link.transform <= 1'b0;
+              for (int lane = 0; lane < KtLanesPerBeat; lane++) begin
+                int layer;
+                kt_llr_lane_t lane_value;
+                layer = 4 * llr_quad + lane;
+                lane_value.valid = (layer < job.layers);
+                lane_value.layer = KtLayerW'(layer);
+                lane_value.modulation = kt_mod_e'(job.mods[layer%KtMaxLayers]);
+                for (int bit_index = 0; bit_index < KtMaxQm; bit_index++) begin
+                  if (layer < job.layers && job.dfts[layer]) begin
+                    lane_value.llr[bit_index] = (bit_index < 4) ?
+                        raw_value(job.index, layer, llr_symbol, llr_sc, bit_index) : 8'd0;
+                  end else begin
+                    lane_value.llr[bit_index] = (layer < job.layers && bit_index < job.qm(layer)) ?
+                        llr_value(job.index, layer, llr_symbol, llr_sc, bit_index) : 8'($urandom());
+                  end
+                end
+                llr_link.lane[lane] <= lane_value;
+              end
             end
           end
         end
@@ -620,6 +778,14 @@ module tb_pack;
           $fatal(1, "pack: job %0d fault write to %h outside its map", job.index, addr);
         end
       end
+      KT_WR_SCRATCH: begin
+        int layer;
+        offset = addr - job.scratch_addr;
+        layer  = int'(offset / (576 * job.rb_count));
+        if (offset < 0 || layer >= job.layers || !job.dfts[layer]) begin
+          $fatal(1, "pack: job %0d scratch write to %h outside its rows", job.index, addr);
+        end
+      end
       KT_WR_PRECODER: begin
         offset = addr - (job.precoder_addr & ~longint'(63));
         if (!job.precoder_en || offset < 0 || offset >= 64 * job.rb_count * job.block_lines()) begin
@@ -743,6 +909,7 @@ module tb_pack;
   longint llr_bytes_checked;
   longint fault_bytes_checked;
   longint prec_bytes_checked;
+  longint scratch_bytes_checked;
 
   function automatic int unsigned read_word(longint addr);
     int unsigned word;
@@ -770,6 +937,38 @@ module tb_pack;
     end
     write_count.delete(addr);
     memory.delete(addr);
+  endfunction
+
+  // scratch byte of DFT-s-OFDM layer l at (t, k): SCRATCH_ADDR + 576 N l + 4 (12 N t + k)
+  function automatic longint scratch_byte_addr(pack_job job, int layer, int symbol, int sc, int byte_index);
+    return job.scratch_addr + 576 * job.rb_count * layer + 4 * (12 * job.rb_count * symbol + sc) + byte_index;
+  endfunction
+
+  // At the fence every scratch byte of the job is written and no scratch write is owed.
+  function automatic void check_scratch_written(pack_job job);
+    foreach (requests[index]) begin
+      if (requests[index].kind == KT_WR_SCRATCH) $fatal(1, "pack: fence with a scratch write in flight");
+    end
+    foreach (completions[index]) begin
+      if (completions[index].kind == KT_WR_SCRATCH) begin
+        $fatal(1, "pack: fence with a scratch completion still due");
+      end
+    end
+    for (int layer = 0; layer < job.layers; layer++) begin
+      if (!job.dfts[layer]) continue;
+      for (int symbol = 0; symbol < KtSymbols; symbol++) begin
+        for (int sc = 0; sc < job.sc_count(); sc++) begin
+          for (int byte_index = 0; byte_index < 4; byte_index++) begin
+            longint addr;
+            addr = scratch_byte_addr(job, layer, symbol, sc, byte_index);
+            if (!write_count.exists(addr) || write_count[addr] != 1) begin
+              $fatal(1, "pack: job %0d fence with scratch byte %h written %0d times", job.index, addr,
+                     write_count.exists(addr) ? write_count[addr] : 0);
+            end
+          end
+        end
+      end
+    end
   endfunction
 
   function automatic void check_done();
@@ -832,7 +1031,9 @@ module tb_pack;
         failed += job.fault[sc][KtFaultFailed];
         promoted += job.fault[sc][KtFaultPromoted];
         for (int layer = 0; layer < job.layers; layer++) begin
-          if (job.sinr_valid[sc][layer]) sinr[layer] += job.rho[sc*KtMaxLayers+layer];
+          if (job.sinr_valid[sc][layer]) begin
+            sinr[layer] += job.dfts[layer] ? job.rho_bar[layer] : job.rho[sc*KtMaxLayers+layer];
+          end
         end
       end
       for (int layer = 0; layer < KtMaxLayers; layer++)
@@ -898,6 +1099,18 @@ module tb_pack;
           fault_bytes_checked++;
         end
       end
+      for (int layer = 0; layer < job.layers; layer++) begin
+        if (!job.dfts[layer]) continue;
+        for (int symbol = 0; symbol < KtSymbols; symbol++) begin
+          for (int sc = 0; sc < job.sc_count(); sc++) begin
+            for (int byte_index = 0; byte_index < 4; byte_index++) begin
+              check_byte(job, scratch_byte_addr(job, layer, symbol, sc, byte_index),
+                         raw_value(job.index, layer, symbol, sc, byte_index), totals, "scratch");
+              scratch_bytes_checked++;
+            end
+          end
+        end
+      end
       // line n of RB r at P + r (64 + 4 B U) + 64 n
       if (job.precoder_en) begin
         for (int rb = 0; rb < job.rb_count; rb++) begin
@@ -949,6 +1162,11 @@ module tb_pack;
     end
     $display("pack: first write request at cycle %0d, after %0d halted cycles from reset",
              first_request_cycle, ResetHaltCycles);
+    if (fences == 0 || sinr_pulses == 0 || pass_beats_total == 0 || scratch_bytes_checked == 0 ||
+        prec_bytes_checked == 0) begin
+      $fatal(1, "pack: plan not exercised: %0d fences, %0d transform beats, %0d precoder bytes", fences,
+             pass_beats_total, prec_bytes_checked);
+    end
     if (halts_seen == 0 || error_total == 0 || llr_dropped_sent == 0 || code_seen.size() < 6) begin
       $fatal(1,
              "pack: plan not exercised: %0d halts, %0d write errors, %0d dropped beats, %0d codes",
@@ -962,6 +1180,8 @@ module tb_pack;
         request_total, beat_total, error_total, halted_cycles, cycle);
     $display("pack: %0d precoder bytes matched, %0d precoder lines taken", prec_bytes_checked,
              prec_lines);
+    $display("pack: %0d scratch bytes matched, %0d fences, %0d SINR pulses, %0d transform beats",
+             scratch_bytes_checked, fences, sinr_pulses, pass_beats_total);
     $finish;
   end
 

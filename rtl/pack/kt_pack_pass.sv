@@ -1,0 +1,250 @@
+// LLRs of the transform pass: packs each DFT-s-OFDM layer's beats into lines of its LLR buffer.
+module kt_pack_pass
+  import kt_pkg::*;
+  import kt_pack_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    kt_ctx_if.user ctx,
+
+    // TRANSFORM BEATS
+    input  logic                beat_valid,
+    output logic                beat_ready,
+    input  kt_pack_pass_beat_t  beat,
+
+    // BURST REQUESTS
+    output logic                run_valid,
+    output logic [  KtTagW-1:0] run_tag,
+    output logic [ KtAddrW-1:0] run_addr,
+    output logic [KtBeatsW-1:0] run_beats,
+    input  logic                run_take,
+
+    // DATA BEATS
+    output logic                    data_valid,
+    output logic [   KtWrDataW-1:0] data,
+    output logic [PackGranules-1:0] data_granules,
+    output logic                    data_last,
+    input  logic                    data_pop,
+
+    // PROGRESS
+    output logic              held_valid,  // a line is queued or being packed
+    output logic [KtTagW-1:0] held_tag,
+    output logic              last_valid,  // the pass's last beat has been packed
+    output logic [KtTagW-1:0] last_tag
+);
+
+  localparam int Lanes = KtLanesPerBeat;
+  localparam int WideGranules = PackGranules + PackVecGranules;
+
+  // COMPACTION
+  // Time point n + j of the beat takes bytes Qm j to Qm j + Qm - 1 of the vector.
+  logic [PackVecGranules*PackGranuleW-1:0] packed_bytes;
+
+  always_comb begin
+    packed_bytes = '0;
+    for (int mod = 0; mod < 4; mod++) begin
+      if (int'(beat.modulation) == mod) begin
+        for (int j = 0; j < Lanes; j++) begin
+          for (int byte_index = 0; byte_index < 2 * (mod + 1); byte_index++) begin
+            packed_bytes[8*(2*(mod+1)*j+byte_index)+:8] = beat.llr[j][8*byte_index+:8];
+          end
+        end
+      end
+    end
+  end
+
+  // STAGE 1
+  // The layer offset l LLR_STRIDE is a 4 x 32 product, formed here as four
+  // shifted terms and added to LLR_ADDR in the next stage.
+  logic                                         p1_valid;
+  logic                                         p1_ready;
+  logic [                     KtTagW-1:0]       p1_tag;
+  logic                                         p1_start;  // time point 0 of symbol 0
+  logic                                         p1_end;  // last time point of symbol 11
+  logic                                         p1_last;  // last beat of the pass
+  logic [                            2:0]       p1_count;  // granules of the vector, Qm / 2
+  logic [PackVecGranules-1:0][PackGranuleW-1:0] p1_vec;
+  logic [                           35:0]       p1_offset;
+
+  logic                                         beat_start;
+  logic                                         beat_end;
+  logic [                           35:0]       offset;
+
+  always_comb begin
+    logic [31:0] stride;
+    stride = ctx.ctx[beat.tag].llr_stride;
+    offset = (beat.layer[0] ? 36'(stride) : '0) + (beat.layer[1] ? {3'd0, stride, 1'b0} : '0) +
+        (beat.layer[2] ? {2'd0, stride, 2'b0} : '0) + (beat.layer[3] ? {1'd0, stride, 3'b0} : '0);
+  end
+
+  assign beat_start = (beat.symbol == '0) && (beat.sc == '0);
+  assign beat_end = (beat.symbol == 4'(KtSymbols - 1)) &&
+      (beat.sc + KtScW'(Lanes) == KtScW'({ctx.ctx[beat.tag].rb_count, 3'b000}) +
+      KtScW'({ctx.ctx[beat.tag].rb_count, 2'b00}));
+  assign beat_ready = p1_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid <= 1'b0;
+    end else if (p1_ready) begin
+      p1_valid <= beat_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid && p1_ready) begin
+      p1_tag <= beat.tag;
+      p1_start <= beat_start;
+      p1_end <= beat_end;
+      p1_last <= beat.job_last;
+      p1_count <= 3'(beat.modulation) + 3'd1;
+      p1_vec <= packed_bytes;
+      if (beat_start) p1_offset <= offset;
+    end
+  end
+
+  // STAGE 2, LINE ASSEMBLY
+  logic  [PackGranules-1:0][PackGranuleW-1:0] line_q;
+  logic  [PackGranules-1:0]                   mask_q;
+  logic  [             2:0]                   pos_q;
+  logic  [     KtAddrW-1:0]                   addr_q;
+  logic                                       first_q;  // next line opens the layer
+
+  logic  [PackGranules-1:0][PackGranuleW-1:0] cur_line;
+  logic  [PackGranules-1:0]                   cur_mask;
+  logic  [             2:0]                   cur_pos;
+  logic  [     KtAddrW-1:0]                   cur_addr;
+  logic                                       cur_first;
+  logic  [WideGranules-1:0][PackGranuleW-1:0] wide;
+  logic  [WideGranules-1:0]                   wide_mask;
+  logic  [             3:0]                   fill;
+  logic                                       emit;
+  logic  [PackGranules-1:0][PackGranuleW-1:0] next_line;
+  logic  [PackGranules-1:0]                   next_mask;
+  logic                                       line_ready;
+
+  always_comb begin
+    cur_line = p1_start ? '0 : line_q;
+    cur_mask = p1_start ? '0 : mask_q;
+    cur_pos = p1_start ? '0 : pos_q;
+    cur_addr = p1_start ? ctx.ctx[p1_tag].llr_addr + KtAddrW'(p1_offset) : addr_q;
+    cur_first = p1_start || first_q;
+    fill = 4'(cur_pos) + 4'(p1_count);
+
+    for (int granule = 0; granule < WideGranules; granule++) begin
+      logic [3:0] index;
+      index = 4'(granule) - 4'(cur_pos);
+      wide[granule] = p1_vec[index[1:0]];
+      wide_mask[granule] = (4'(granule) >= 4'(cur_pos)) && (index < 4'(p1_count));
+    end
+
+    next_line = cur_line;
+    next_mask = cur_mask | wide_mask[PackGranules-1:0];
+    for (int granule = 0; granule < PackGranules; granule++) begin
+      if (wide_mask[granule]) next_line[granule] = wide[granule];
+    end
+
+    // A layer holds 18 N Qm granules, so its last line ends at granule 4 or 8.
+    emit = (fill >= 4'(PackGranules)) || p1_end;
+  end
+
+  assign p1_ready = !p1_valid || !emit || line_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mask_q <= '0;
+      pos_q <= '0;
+      addr_q <= '0;
+      first_q <= 1'b0;
+    end else if (p1_valid && p1_ready) begin
+      pos_q <= fill[2:0];
+      // no line closes on the first beat of a layer, so the base address is only registered then
+      if (emit) begin
+        for (int granule = 0; granule < PackGranules; granule++) begin
+          mask_q[granule] <= (granule < PackVecGranules) ? wide_mask[PackGranules+granule] : 1'b0;
+        end
+        addr_q <= addr_q + KtAddrW'(KtWrDataW / 8);
+        first_q <= 1'b0;
+      end else begin
+        mask_q <= next_mask;
+        addr_q <= cur_addr;
+        first_q <= cur_first;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p1_valid && p1_ready) begin
+      if (emit) begin
+        line_q <= '0;
+        for (int granule = 0; granule < PackVecGranules; granule++) begin
+          line_q[granule] <= wide[PackGranules+granule];
+        end
+      end else begin
+        line_q <= next_line;
+      end
+    end
+  end
+
+  // LINE QUEUE
+  logic              lines_held;
+  logic [KtTagW-1:0] lines_held_tag;
+  logic              unused_mark;
+
+  kt_pack_lines u_lines (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .abort        (ctx.abort),
+      .in_valid     (p1_valid && emit),
+      .in_ready     (line_ready),
+      .in_tag       (p1_tag),
+      .in_addr      (cur_addr),
+      .in_data      (next_line),
+      .in_granules  (next_mask),
+      .in_first     (cur_first),
+      .in_final     (p1_end),
+      .in_mark      (1'b0),
+      .run_valid    (run_valid),
+      .run_tag      (run_tag),
+      .run_addr     (run_addr),
+      .run_beats    (run_beats),
+      .run_take     (run_take),
+      .data_valid   (data_valid),
+      .data         (data),
+      .data_granules(data_granules),
+      .data_last    (data_last),
+      .data_mark    (unused_mark),
+      .data_pop     (data_pop),
+      .held_valid   (lines_held),
+      .held_tag     (lines_held_tag)
+  );
+
+  // A partial line in stage 2 belongs to the job of the last beat packed. The
+  // partial line of an aborted job is forgotten, as the next pass starts afresh.
+  logic [KtTagW-1:0] packed_tag_q;
+  logic              partial_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      partial_q <= 1'b0;
+      packed_tag_q <= '0;
+      last_valid <= 1'b0;
+      last_tag <= '0;
+    end else begin
+      last_valid <= p1_valid && p1_ready && p1_last;
+      if (p1_valid && p1_ready) begin
+        partial_q <= !p1_end;
+        packed_tag_q <= p1_tag;
+        last_tag <= p1_tag;
+      end else if (ctx.abort[packed_tag_q]) begin
+        partial_q <= 1'b0;
+      end
+    end
+  end
+
+  assign held_valid = (p1_valid && !ctx.abort[p1_tag]) || (partial_q && !ctx.abort[packed_tag_q]) ||
+      lines_held;
+  assign held_tag = p1_valid ? p1_tag : partial_q ? packed_tag_q : lines_held_tag;
+
+endmodule
