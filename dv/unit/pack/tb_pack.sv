@@ -752,6 +752,9 @@ module tb_pack;
   int           request_total;
   int           beat_total;
   int           error_total;
+  int           error_scratch;
+  int           error_precoder;
+  int           error_pass;  // LLR writes of a DFT-s-OFDM layer
 
   function automatic void check_owner(request_t request, longint addr);
     pack_job job;
@@ -846,6 +849,11 @@ module tb_pack;
           end
           if (request.detail > job.worst) job.worst = request.detail;
           error_total++;
+          if (request.kind == KT_WR_SCRATCH) error_scratch++;
+          if (request.kind == KT_WR_PRECODER) error_precoder++;
+          if (request.kind == KT_WR_LLR && job.dfts[int'((request.addr - job.llr_addr) / job.llr_stride)]) begin
+            error_pass++;
+          end
         end
         job.first_data_write = 1'b1;
         requests.push_back(request);
@@ -1163,9 +1171,10 @@ module tb_pack;
     $display("pack: first write request at cycle %0d, after %0d halted cycles from reset",
              first_request_cycle, ResetHaltCycles);
     if (fences == 0 || sinr_pulses == 0 || pass_beats_total == 0 || scratch_bytes_checked == 0 ||
-        prec_bytes_checked == 0) begin
-      $fatal(1, "pack: plan not exercised: %0d fences, %0d transform beats, %0d precoder bytes", fences,
-             pass_beats_total, prec_bytes_checked);
+        prec_bytes_checked == 0 || error_scratch == 0 || error_precoder == 0 || error_pass == 0) begin
+      $fatal(1,
+             "pack: plan not exercised: %0d fences, %0d transform beats, %0d precoder bytes, errors on %0d scratch, %0d precoder and %0d pass writes",
+             fences, pass_beats_total, prec_bytes_checked, error_scratch, error_precoder, error_pass);
     end
     if (halts_seen == 0 || error_total == 0 || llr_dropped_sent == 0 || code_seen.size() < 6) begin
       $fatal(1,
@@ -1182,6 +1191,8 @@ module tb_pack;
              prec_lines);
     $display("pack: %0d scratch bytes matched, %0d fences, %0d SINR pulses, %0d transform beats",
              scratch_bytes_checked, fences, sinr_pulses, pass_beats_total);
+    $display("pack: write errors on %0d scratch, %0d precoder and %0d transform-pass LLR writes",
+             error_scratch, error_precoder, error_pass);
     $finish;
   end
 
