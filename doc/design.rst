@@ -260,6 +260,28 @@ Packer
 
 Two gather banks of four lane RAMs (1,152 x 64 bits each, 36 KB per bank) hold one layer-RE per word, with layer l of subcarrier k in lane RAM (k + l) mod 4. A bank gathers G = floor(32 / U) RBs, independent of modulation. Each (layer, symbol) run of a gather is one write request with exact strobes, and each 64-byte line of the fault map is one request. Only the oldest unfinished job issues requests, so every completion belongs to it.
 
+The packer has five sources of writes, and the oldest job's requests are taken from them in this order of priority: the status record, a fault map line, a precoder burst, a burst of transform-pass LLRs and a gather run. A request is issued only when its data is queued or, for a gather run, when the run's bank reads can start, so no request waits on a later one. An order queue of four entries remembers the source of each request and steers the write data.
+
+- Scratch rows. On a retirement beat the demapper puts x~ of a DFT-s-OFDM lane into bytes 3:0 of the lane, I low and Q high, and zero where the RE is erased. The gather stores it like any layer-RE, and the drain writes such a layer as if it were 16QAM, at ``SCRATCH_ADDR + 576 N l`` instead of the layer's LLR buffer, with kind ``KT_WR_SCRATCH``. The drain places runs in 8-byte granules, so ``SCRATCH_ADDR`` must be a multiple of 64 like the LLR base.
+- Fence. Once the fill side has taken the job's last retirement beat, no group of the job is left in the drain and every scratch write has its completion, the packer pulses ``fence_valid`` with the job's tag. Only the oldest job writes, so a job is fenced after the status of every earlier job, and one register per layer is enough to hold the ``rho_bar`` values that the pass sends next.
+- Transform-pass LLRs. Transform beats pass by the gather into ``kt_pack_pass``. The pass runs layers and symbols in order, so the LLR buffer of a DFT-s-OFDM layer arrives as one stream of 144 N Qm bytes from ``LLR_ADDR + l LLR_STRIDE``. Each beat adds Qm / 2 granules to the current line, and a layer ends on a full line or on a line of four granules. The layer offset l ``LLR_STRIDE`` is formed as four shifted terms in a stage of its own.
+- Precoder lines. The N blocks of a job lie back to back from P, so line n of RB r always follows the line before it, and line 0 of RB 0 restarts the address at P. A block is counted when its last line is written.
+
+Transform-pass LLRs and precoder lines each go through a ``kt_pack_lines`` queue of eight lines, which issues a burst of up to four consecutive lines once all of them are queued. Lines of a job that is aborted are dropped at the head of the queue, except those of a burst already requested, which are still sent.
+
+The status record of a job is requested when all of the following hold:
+
+- every request of the job has its completion, and no beat, group, fault line or queued line of the job is left in the packer
+- for a job with the precoder export, N blocks have been written
+- for a job with DFT-s-OFDM layers, the pass's last beat has been packed and the SINR sums of those layers are formed
+- for an aborted job, ``pipe_busy`` of its tag is low
+
+The SINR sum of a DFT-s-OFDM layer first counts the subcarriers where the layer is not erased. After the pass has ended, one multiplier replaces each count by count x ``rho_bar``, one layer per cycle with the product registered, so the products take 18 cycles per job.
+
+We write the fault map of a job with DFT-s-OFDM layers as it arrives and do not hold it until the pass ends. Holding it would stop the stat link, which would stall the small-matrix engine before the job's last retirement beat, and the fence waits for that beat. Precoder lines and LLR beats are taken into separate queues, so lines of the next job never block the current job's LLRs, and the other way round.
+
+``HasIdft = 0`` removes the raw lanes of the demapper, ``kt_pack_pass``, the ``rho_bar`` registers and the products, and ``HasPrecoder = 0`` removes the precoder queue. The checker ``kt_pack_chk`` asserts that scratch, LLR and precoder requests stay inside their job's buffers and write each byte once, that the fence follows every scratch completion of its job, that the transform beats follow the beat format, and that the status follows the pass's last beat and every precoder block.
+
 Transform-precoding IDFT
 ~~~~~~~~~~~~~~~~~~~~~~~~
 

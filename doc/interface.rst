@@ -256,7 +256,7 @@ All fields are little-endian 32-bit words. Bytes 0x80 to 0xFF are not read.
      - status record; bits 5:0 are ignored
    * - 0x68, 0x6C
      - ``SCRATCH_ADDR``
-     - DFT-s-OFDM scratch base
+     - DFT-s-OFDM scratch base, a multiple of 64
    * - 0x78, 0x7C
      - ``PRECODER_ADDR``
      - precoder weight base; bits 5:0 are ignored
