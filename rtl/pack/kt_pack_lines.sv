@@ -36,7 +36,7 @@ module kt_pack_lines
     output logic                    data_mark,
     input  logic                    data_pop,
 
-    // OLDEST LINE HELD
+    // OLDEST LINE OR BURST HELD
     output logic              held_valid,
     output logic [KtTagW-1:0] held_tag
 );
@@ -184,8 +184,10 @@ module kt_pack_lines
   assign data_last = line_head.close;
   assign data_mark = line_head.mark;
 
-  assign held_valid = line_valid;
-  assign held_tag = line_head.tag;
+  // A burst is dropped no later than its lines, but it is counted as held too,
+  // so that no burst of a job can outlive the job's abort.
+  assign held_valid = line_valid || burst_valid;
+  assign held_tag = line_valid ? line_head.tag : burst_head.tag;
 
   // the burst queue's room follows from the line queue's
   logic unused_counts;
