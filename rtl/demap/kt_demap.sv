@@ -26,7 +26,7 @@ module kt_demap
     logic [KtLayerW-1:0] layer;
     kt_mod_e             modulation;
     logic                raw;
-    kt_iq16_t            raw_x;  // zero where erased
+    kt_iq16_t            raw_x;       // zero where erased
   } lane_head_t;
 
   typedef struct packed {

@@ -1,6 +1,6 @@
 // Checker bind for the demapper.
 bind kt_demap kt_demap_chk #(
-    .DEPTH        (Depth)
+    .DEPTH(Depth)
 ) u_demap_chk (
     .clk          (clk),
     .rst_n        (rst_n),

@@ -16,7 +16,7 @@ module kt_demap_chk
     input logic         [     KtSymbolW-1:0] llr_symbol,
     input logic                              llr_job_last,
     input logic                              llr_transform,
-    input logic         [   KtMaxLayers-1:0] llr_dfts,  // DFT-s-OFDM layers of the beat's job
+    input logic         [   KtMaxLayers-1:0] llr_dfts,       // DFT-s-OFDM layers of the beat's job
     input kt_llr_lane_t [KtLanesPerBeat-1:0] llr_lane,
     input logic         [    OccupancyW-1:0] occupancy,
     input logic                              push,

@@ -9,15 +9,15 @@ module kt_pack
     input logic clk,
     input logic rst_n,
 
-          kt_ctx_if.user               ctx,
-          kt_job_if.dst                job,
-          kt_llr_if.dst                llr,
-          kt_stat_if.dst               stat,
-          kt_prec_if.dst               prec,
-          kt_dfts_if.packer            dfts,
-          kt_wr_if.client              wr,
-          kt_done_if.src               done,
-    input logic           [KtTags-1:0] pipe_busy
+          kt_ctx_if.user                 ctx,
+          kt_job_if.dst                  job,
+          kt_llr_if.dst                  llr,
+          kt_stat_if.dst                 stat,
+          kt_prec_if.dst                 prec,
+          kt_dfts_if.packer              dfts,
+          kt_wr_if.client                wr,
+          kt_done_if.src                 done,
+    input logic             [KtTags-1:0] pipe_busy
 );
 
   localparam int Jobs = KtTags;
@@ -102,21 +102,21 @@ module kt_pack
   assign cur_valid = (done_rd_q != job_wr_q);
 
   // GATHER FILL
-  logic                                          fill_half;
-  logic           [Lanes-1:0]                    fill_we;
-  logic           [Lanes-1:0][PackBankAddrW-1:0] fill_addr;
-  logic           [Lanes-1:0][    PackWordW-1:0] fill_data;
-  logic                                          group_push;
-  kt_pack_group_t                                group_new;
-  logic                                          group_valid;
-  kt_pack_group_t                                group_head;
-  logic                                          group_release;
-  logic           [      1:0]                    groups_held;
-  logic                                          group_push_ready;
+  logic                                              fill_half;
+  logic               [Lanes-1:0]                    fill_we;
+  logic               [Lanes-1:0][PackBankAddrW-1:0] fill_addr;
+  logic               [Lanes-1:0][    PackWordW-1:0] fill_data;
+  logic                                              group_push;
+  kt_pack_group_t                                    group_new;
+  logic                                              group_valid;
+  kt_pack_group_t                                    group_head;
+  logic                                              group_release;
+  logic               [      1:0]                    groups_held;
+  logic                                              group_push_ready;
 
-  logic               pass_in_valid;
-  logic               pass_in_ready;
-  kt_pack_pass_beat_t pass_in_beat;
+  logic                                              pass_in_valid;
+  logic                                              pass_in_ready;
+  kt_pack_pass_beat_t                                pass_in_beat;
 
   kt_pack_fill #(
       .HasIdft(HasIdft)
@@ -338,18 +338,18 @@ module kt_pack
   // PRECODER LINES
   // The blocks of a job lie back to back from PRECODER_ADDR, so line n of RB r
   // follows the line before it, and RB 0 line 0 restarts the address.
-  logic                    prec_run_valid;
-  logic [      KtTagW-1:0] prec_run_tag;
-  logic [     KtAddrW-1:0] prec_run_addr;
-  logic [    KtBeatsW-1:0] prec_run_beats;
-  logic                    prec_run_take;
-  logic                    prec_data_valid;
-  logic [   KtWrDataW-1:0] prec_data;
-  logic                    prec_data_last;
-  logic                    prec_block_end;
-  logic                    prec_pop;
-  logic                    prec_held_valid;
-  logic [      KtTagW-1:0] prec_held_tag;
+  logic                 prec_run_valid;
+  logic [   KtTagW-1:0] prec_run_tag;
+  logic [  KtAddrW-1:0] prec_run_addr;
+  logic [ KtBeatsW-1:0] prec_run_beats;
+  logic                 prec_run_take;
+  logic                 prec_data_valid;
+  logic [KtWrDataW-1:0] prec_data;
+  logic                 prec_data_last;
+  logic                 prec_block_end;
+  logic                 prec_pop;
+  logic                 prec_held_valid;
+  logic [   KtTagW-1:0] prec_held_tag;
 
   if (HasPrecoder) begin : g_prec
     logic [     KtAddrW-1:0] next_q;
@@ -576,10 +576,10 @@ module kt_pack
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_q_valid <= 1'b0;
-      req_addr_q  <= '0;
+      req_addr_q <= '0;
       req_beats_q <= '0;
-      req_tag_q   <= '0;
-      req_kind_q  <= KT_WR_LLR;
+      req_tag_q <= '0;
+      req_kind_q <= KT_WR_LLR;
       req_source_q <= SrcDrain;
     end else if (req_fire) begin
       req_q_valid <= 1'b0;
@@ -616,13 +616,13 @@ module kt_pack
   end
 
   // WRITE DATA
-  logic                        order_valid;
-  source_e                     order_source;
-  logic                        w_fire;
-  logic                        status_beat_q;
-  logic                        fault_drop;
-  logic        [KtWrDataW-1:0] status_data;
-  logic        [$bits(source_e)-1:0] order_bits;
+  logic                          order_valid;
+  source_e                       order_source;
+  logic                          w_fire;
+  logic                          status_beat_q;
+  logic                          fault_drop;
+  logic    [      KtWrDataW-1:0] status_data;
+  logic    [$bits(source_e)-1:0] order_bits;
 
   kt_fifo #(
       .WIDTH($bits(source_e)),
@@ -775,8 +775,9 @@ module kt_pack
   logic                    fenced_q;
   logic                    fence_ready;
 
-  assign cur_dfts = HasIdft && !cur_job.no_data &&
-      ((ctx.ctx[cur_job.tag].dfts & kt_layer_mask(ctx.ctx[cur_job.tag].layers)) != '0);
+  assign cur_dfts = HasIdft && !cur_job.no_data && ((ctx.ctx[cur_job.tag].dfts & kt_layer_mask(
+      ctx.ctx[cur_job.tag].layers
+  )) != '0);
   assign fence_ready = cur_valid && cur_dfts && !fenced_q && !ctx.abort[cur_job.tag] &&
       (fill_rd_q != done_rd_q) && !(group_valid && (group_head.tag == cur_job.tag)) &&
       !(req_q_valid && (req_kind_q == KT_WR_SCRATCH)) && (scratch_out_q == '0);

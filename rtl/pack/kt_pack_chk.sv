@@ -294,9 +294,9 @@ module kt_pack_chk
     return 64 + 4 * longint'(antennas) * longint'(layers);
   endfunction
 
-  logic [KtAddrW-1:0] prec_next_q;
-  logic               prec_seen_q;
-  longint             prec_beats_q;  // precoder beats of the oldest job
+  logic   [KtAddrW-1:0] prec_next_q;
+  logic                 prec_seen_q;
+  longint               prec_beats_q;  // precoder beats of the oldest job
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -323,12 +323,16 @@ module kt_pack_chk
   assert property (req_valid && (req_kind == KT_WR_PRECODER) |->
       longint'(req_addr) + longint'(BeatBytes) * longint'(req_beats) <=
       longint'({ctx[req_tag].precoder_addr[KtAddrW-1:6], 6'd0}) +
-      longint'(ctx[req_tag].rb_count) * block_bytes(ctx[req_tag].antennas, ctx[req_tag].layers));
+      longint'(ctx[req_tag].rb_count) * block_bytes(
+      ctx[req_tag].antennas, ctx[req_tag].layers
+  ));
 
   a_status_after_precoder :
   assert property (req_valid && (req_kind == KT_WR_STATUS) && ctx[req_tag].precoder_en &&
       (ctx[req_tag].early_code == KT_CODE_OK) && !abort[req_tag] |->
-      prec_beats_q == longint'(ctx[req_tag].rb_count) * block_bytes(ctx[req_tag].antennas, ctx[req_tag].layers) / 64);
+      prec_beats_q == longint'(ctx[req_tag].rb_count) * block_bytes(
+      ctx[req_tag].antennas, ctx[req_tag].layers
+  ) / 64);
 
   // Lines of a job come RB by RB, each block from its header line to its last line.
   logic [     KtTagW-1:0] prec_in_tag_q;
@@ -361,8 +365,11 @@ module kt_pack_chk
 
   a_precoder_block_length :
   assert property (prec_valid && prec_ready && !abort[prec_tag] |->
-      (longint'(prec_line) < block_bytes(ctx[prec_tag].antennas, ctx[prec_tag].layers) / 64) &&
-      (prec_last == (longint'(prec_line) == block_bytes(ctx[prec_tag].antennas, ctx[prec_tag].layers) / 64 - 1)));
+      (longint'(prec_line) < block_bytes(
+      ctx[prec_tag].antennas, ctx[prec_tag].layers
+  ) / 64) && (prec_last == (longint'(prec_line) == block_bytes(
+      ctx[prec_tag].antennas, ctx[prec_tag].layers
+  ) / 64 - 1)));
 
   // LLR AND SCRATCH RUNS
   // Every segment of the oldest job is written as runs that each start where
@@ -417,7 +424,7 @@ module kt_pack_chk
     base = beat_scratch ? longint'(job_ctx.scratch_addr) : longint'(job_ctx.llr_addr);
     stride = beat_scratch ? KtSymbols * scratch_row : longint'(job_ctx.llr_stride);
 
-    strobe_low  = 0;
+    strobe_low = 0;
     strobe_high = 0;
     for (int index = BeatBytes - 1; index >= 0; index--) begin
       if (w_strb[index]) strobe_low = longint'(index);
@@ -435,16 +442,17 @@ module kt_pack_chk
     offset = offset - stride * start_layer;
     if (beat_scratch || !job_dfts[start_layer]) begin
       for (int symbol = 1; symbol < KtSymbols; symbol++) begin
-        if (offset >= segment_length(beat_scratch, start_layer) * symbol) start_symbol = KtSymbolW'(symbol);
+        if (offset >= segment_length(beat_scratch, start_layer) * symbol)
+          start_symbol = KtSymbolW'(symbol);
       end
     end
     start_within = offset - segment_length(beat_scratch, start_layer) * start_symbol;
 
     if (first_beat) begin
-      run_base = stride * start_layer + segment_length(beat_scratch, start_layer) * start_symbol;
+      run_base  = stride * start_layer + segment_length(beat_scratch, start_layer) * start_symbol;
       seg_bytes = segment_length(beat_scratch, start_layer);
     end else begin
-      run_base = stride * run_layer_q + segment_length(beat_scratch, run_layer_q) * run_symbol_q;
+      run_base  = stride * run_layer_q + segment_length(beat_scratch, run_layer_q) * run_symbol_q;
       seg_bytes = segment_length(beat_scratch, run_layer_q);
     end
     end_within = longint'(beat_addr) + strobe_high + 1 - base - run_base;
@@ -454,7 +462,9 @@ module kt_pack_chk
     for (int layer = 0; layer < KtMaxLayers; layer++) begin
       for (int symbol = 0; symbol < KtSymbols; symbol++) begin
         if ((5'(layer) < job_ctx.layers) && (!job_dfts[layer] || (symbol == 0)) &&
-            (longint'(seg_next_q[0][layer][symbol]) != segment_length(1'b0, KtLayerW'(layer)))) begin
+            (longint'(seg_next_q[0][layer][symbol]) != segment_length(
+                1'b0, KtLayerW'(layer)
+            ))) begin
           segments_full = 1'b0;
         end
         if (job_dfts[layer] && (longint'(seg_next_q[1][layer][symbol]) != scratch_row)) begin
@@ -471,8 +481,8 @@ module kt_pack_chk
       for (int kind = 0; kind < 2; kind++) seg_next_q[kind] <= '0;
     end else if (run_beat) begin
       if (first_beat) begin
-        run_layer_q   <= start_layer;
-        run_symbol_q  <= start_symbol;
+        run_layer_q  <= start_layer;
+        run_symbol_q <= start_symbol;
       end
       if (final_beat) begin
         if (first_beat) seg_next_q[beat_scratch][start_layer][start_symbol] <= 32'(end_within);
@@ -539,8 +549,8 @@ module kt_pack_chk
   logic                   layer_later;
   logic                   pass_final;
 
-  assign pass_fire = llr_fire && llr_transform && !abort[llr_tag];
-  assign beat_dfts = ctx[llr_tag].dfts & 16'((17'd1 << ctx[llr_tag].layers) - 17'd1);
+  assign pass_fire  = llr_fire && llr_transform && !abort[llr_tag];
+  assign beat_dfts  = ctx[llr_tag].dfts & 16'((17'd1 << ctx[llr_tag].layers) - 17'd1);
   assign pass_first = !pass_seen_q || (llr_tag != pass_tag_q);
 
   always_comb begin
@@ -599,10 +609,11 @@ module kt_pack_chk
 
   a_pass_order :
   assert property (pass_fire |-> (llr_symbol < 4'(KtSymbols)) && (pass_first ?
-      (llr_sc == '0) && (llr_symbol == '0) && (beat_dfts & kt_pack_pkg::kt_layer_mask(5'(llr_lane[0].layer))) == '0 :
-      (exp_pass_symbol == 4'(KtSymbols)) ?
-      (llr_sc == '0) && (llr_symbol == '0) && layer_later :
-      (llr_lane[0].layer == pass_layer_q) && (llr_symbol == exp_pass_symbol) && (llr_sc == exp_pass_sc)));
+      (llr_sc == '0) && (llr_symbol == '0) && (beat_dfts & kt_pack_pkg::kt_layer_mask(
+      5'(llr_lane[0].layer)
+  )) == '0 : (exp_pass_symbol == 4'(KtSymbols)) ?
+      (llr_sc == '0) && (llr_symbol == '0) && layer_later : (llr_lane[0].layer == pass_layer_q) &&
+      (llr_symbol == exp_pass_symbol) && (llr_sc == exp_pass_sc)));
 
   a_pass_job_last :
   assert property (pass_fire |-> llr_job_last == (pass_final && (llr_symbol == 4'(KtSymbols - 1)) &&

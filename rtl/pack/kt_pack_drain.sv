@@ -114,8 +114,8 @@ module kt_pack_drain
   run_t                           run_new;
 
 
-  logic    layer_scratch;
-  kt_mod_e layer_mod;
+  logic                           layer_scratch;
+  kt_mod_e                        layer_mod;
 
   assign layer_scratch = HasIdft && ctx.ctx[tag_q].dfts[layer_q];
   assign layer_mod = layer_scratch ? KT_MOD_QAM16 : kt_mod_e'(ctx.ctx[tag_q].modulation[layer_q]);

@@ -17,9 +17,9 @@ module kt_pack_lines
     input  logic [     KtAddrW-1:0] in_addr,
     input  logic [   KtWrDataW-1:0] in_data,
     input  logic [PackGranules-1:0] in_granules,
-    input  logic                    in_first,  // first line of a stream, opens a burst
-    input  logic                    in_final,  // last line of a stream, closes its burst
-    input  logic                    in_mark,   // returned with the line's data beat
+    input  logic                    in_first,     // first line of a stream, opens a burst
+    input  logic                    in_final,     // last line of a stream, closes its burst
+    input  logic                    in_mark,      // returned with the line's data beat
 
     // BURST REQUESTS
     output logic                run_valid,
@@ -63,17 +63,17 @@ module kt_pack_lines
   // by an aborted job is abandoned, and its lines are dropped below. Its tag may
   // be reused before the queue sees it aborted, so a first line always opens a
   // new burst.
-  logic                open_q;
-  logic [  KtTagW-1:0] open_tag_q;
-  logic [ KtAddrW-1:0] open_addr_q;
-  logic [    LenW-1:0] open_len_q;
-  logic                open_live;
-  logic                push;
-  logic                close;
-  logic [    LenW-1:0] len_new;
-  burst_t              burst_new;
-  logic                line_push_ready;
-  logic                burst_push_ready;
+  logic                 open_q;
+  logic   [ KtTagW-1:0] open_tag_q;
+  logic   [KtAddrW-1:0] open_addr_q;
+  logic   [   LenW-1:0] open_len_q;
+  logic                 open_live;
+  logic                 push;
+  logic                 close;
+  logic   [   LenW-1:0] len_new;
+  burst_t               burst_new;
+  logic                 line_push_ready;
+  logic                 burst_push_ready;
 
   assign open_live = open_q && !in_first && !abort[open_tag_q] && (open_tag_q == in_tag);
   assign len_new = open_live ? open_len_q + 1'b1 : LenW'(1);
@@ -104,9 +104,9 @@ module kt_pack_lines
   // LINE QUEUE
   line_t line_new;
   line_t line_head;
-  logic  line_valid;
-  logic  line_drop;
-  logic  line_pop;
+  logic line_valid;
+  logic line_drop;
+  logic line_pop;
   logic [CountW-1:0] line_count;
 
   assign line_new = '{
@@ -136,8 +136,8 @@ module kt_pack_lines
   // It has as many places as the line queue, and every burst in it owns at
   // least one queued line, so a closing push always finds room.
   burst_t burst_head;
-  logic   burst_valid;
-  logic   burst_drop;
+  logic burst_valid;
+  logic burst_drop;
   logic [CountW-1:0] burst_count;
 
   kt_fifo #(

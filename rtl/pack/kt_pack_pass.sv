@@ -9,9 +9,9 @@ module kt_pack_pass
     kt_ctx_if.user ctx,
 
     // TRANSFORM BEATS
-    input  logic                beat_valid,
-    output logic                beat_ready,
-    input  kt_pack_pass_beat_t  beat,
+    input  logic               beat_valid,
+    output logic               beat_ready,
+    input  kt_pack_pass_beat_t beat,
 
     // BURST REQUESTS
     output logic                run_valid,
@@ -59,17 +59,17 @@ module kt_pack_pass
   // shifted terms and added to LLR_ADDR in the next stage.
   logic                                         p1_valid;
   logic                                         p1_ready;
-  logic [                     KtTagW-1:0]       p1_tag;
+  logic [         KtTagW-1:0]                   p1_tag;
   logic                                         p1_start;  // time point 0 of symbol 0
   logic                                         p1_end;  // last time point of symbol 11
   logic                                         p1_last;  // last beat of the pass
-  logic [                            2:0]       p1_count;  // granules of the vector, Qm / 2
+  logic [                2:0]                   p1_count;  // granules of the vector, Qm / 2
   logic [PackVecGranules-1:0][PackGranuleW-1:0] p1_vec;
-  logic [                           35:0]       p1_offset;
+  logic [               35:0]                   p1_offset;
 
   logic                                         beat_start;
   logic                                         beat_end;
-  logic [                           35:0]       offset;
+  logic [               35:0]                   offset;
 
   always_comb begin
     logic [31:0] stride;
@@ -94,35 +94,35 @@ module kt_pack_pass
 
   always_ff @(posedge clk) begin
     if (beat_valid && p1_ready) begin
-      p1_tag <= beat.tag;
+      p1_tag   <= beat.tag;
       p1_start <= beat_start;
-      p1_end <= beat_end;
-      p1_last <= beat.job_last;
+      p1_end   <= beat_end;
+      p1_last  <= beat.job_last;
       p1_count <= 3'(beat.modulation) + 3'd1;
-      p1_vec <= packed_bytes;
+      p1_vec   <= packed_bytes;
       if (beat_start) p1_offset <= offset;
     end
   end
 
   // STAGE 2, LINE ASSEMBLY
-  logic  [PackGranules-1:0][PackGranuleW-1:0] line_q;
-  logic  [PackGranules-1:0]                   mask_q;
-  logic  [             2:0]                   pos_q;
-  logic  [     KtAddrW-1:0]                   addr_q;
-  logic                                       first_q;  // next line opens the layer
+  logic [PackGranules-1:0][PackGranuleW-1:0] line_q;
+  logic [PackGranules-1:0]                   mask_q;
+  logic [             2:0]                   pos_q;
+  logic [     KtAddrW-1:0]                   addr_q;
+  logic                                      first_q;  // next line opens the layer
 
-  logic  [PackGranules-1:0][PackGranuleW-1:0] cur_line;
-  logic  [PackGranules-1:0]                   cur_mask;
-  logic  [             2:0]                   cur_pos;
-  logic  [     KtAddrW-1:0]                   cur_addr;
-  logic                                       cur_first;
-  logic  [WideGranules-1:0][PackGranuleW-1:0] wide;
-  logic  [WideGranules-1:0]                   wide_mask;
-  logic  [             3:0]                   fill;
-  logic                                       emit;
-  logic  [PackGranules-1:0][PackGranuleW-1:0] next_line;
-  logic  [PackGranules-1:0]                   next_mask;
-  logic                                       line_ready;
+  logic [PackGranules-1:0][PackGranuleW-1:0] cur_line;
+  logic [PackGranules-1:0]                   cur_mask;
+  logic [             2:0]                   cur_pos;
+  logic [     KtAddrW-1:0]                   cur_addr;
+  logic                                      cur_first;
+  logic [WideGranules-1:0][PackGranuleW-1:0] wide;
+  logic [WideGranules-1:0]                   wide_mask;
+  logic [             3:0]                   fill;
+  logic                                      emit;
+  logic [PackGranules-1:0][PackGranuleW-1:0] next_line;
+  logic [PackGranules-1:0]                   next_mask;
+  logic                                      line_ready;
 
   always_comb begin
     cur_line = p1_start ? '0 : line_q;
@@ -153,9 +153,9 @@ module kt_pack_pass
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mask_q <= '0;
-      pos_q <= '0;
-      addr_q <= '0;
+      mask_q  <= '0;
+      pos_q   <= '0;
+      addr_q  <= '0;
       first_q <= 1'b0;
     end else if (p1_valid && p1_ready) begin
       pos_q <= fill[2:0];
@@ -164,11 +164,11 @@ module kt_pack_pass
         for (int granule = 0; granule < PackGranules; granule++) begin
           mask_q[granule] <= (granule < PackVecGranules) ? wide_mask[PackGranules+granule] : 1'b0;
         end
-        addr_q <= addr_q + KtAddrW'(KtWrDataW / 8);
+        addr_q  <= addr_q + KtAddrW'(KtWrDataW / 8);
         first_q <= 1'b0;
       end else begin
-        mask_q <= next_mask;
-        addr_q <= cur_addr;
+        mask_q  <= next_mask;
+        addr_q  <= cur_addr;
         first_q <= cur_first;
       end
     end

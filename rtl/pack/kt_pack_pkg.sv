@@ -37,7 +37,7 @@ package kt_pack_pkg;
   typedef struct packed {
     logic [KtTagW-1:0]                        tag;
     logic [KtSymbolW-1:0]                     symbol;
-    logic [KtScW-1:0]                         sc;       // n
+    logic [KtScW-1:0]                         sc;          // n
     logic                                     job_last;
     logic [KtLayerW-1:0]                      layer;
     kt_mod_e                                  modulation;

@@ -34,14 +34,14 @@ module kt_pack_stat
     output logic [           15:0]       snap_failed,
     output logic [           15:0]       snap_promoted,
     output logic [KtMaxLayers-1:0][31:0] snap_sinr,
-    output logic                         snap_final,  // SINR sums of DFT-s-OFDM layers formed
+    output logic                         snap_final,     // SINR sums of DFT-s-OFDM layers formed
     input  logic                         snap_release,
 
     // AVERAGED SINR OF DFT-S-OFDM LAYERS
-    input logic                  rho_valid,
-    input logic [  KtLayerW-1:0] rho_layer,
-    input logic [    KtRhoW-1:0] rho_bar,
-    input logic                  scale_start  // every rho_bar of the snapshot's job has arrived
+    input logic                rho_valid,
+    input logic [KtLayerW-1:0] rho_layer,
+    input logic [  KtRhoW-1:0] rho_bar,
+    input logic                scale_start  // every rho_bar of the snapshot's job has arrived
 );
 
   localparam int LineDepth = 2;
@@ -238,13 +238,13 @@ module kt_pack_stat
   // it replaces the count. A count of at most 3,276 times a 20-bit rho_bar fits 32 bits.
   localparam int CountW = 12;
 
-  logic                                     scale_run_q;
-  logic                                     scaled_q;
-  logic                   [   KtLayerW-1:0] scale_layer_q;
-  logic                                     product_valid_q;
-  logic                   [   KtLayerW-1:0] product_layer_q;
-  logic                   [           31:0] product_q;
-  logic [KtMaxLayers-1:0][     KtRhoW-1:0] rho_q;
+  logic                               scale_run_q;
+  logic                               scaled_q;
+  logic [   KtLayerW-1:0]             scale_layer_q;
+  logic                               product_valid_q;
+  logic [   KtLayerW-1:0]             product_layer_q;
+  logic [           31:0]             product_q;
+  logic [KtMaxLayers-1:0][KtRhoW-1:0] rho_q;
 
   if (HasIdft) begin : g_rho
     always_ff @(posedge clk) begin
@@ -271,7 +271,7 @@ module kt_pack_stat
       if (snap_release) begin
         scaled_q <= 1'b0;
       end else if (scale_start && snap_valid && !scale_run_q && !scaled_q) begin
-        scale_run_q <= 1'b1;
+        scale_run_q   <= 1'b1;
         scale_layer_q <= '0;
       end else if (scale_run_q) begin
         scale_layer_q <= scale_layer_q + 1'b1;
