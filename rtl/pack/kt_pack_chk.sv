@@ -315,6 +315,9 @@ module kt_pack_chk
     end
   end
 
+  a_precoder_of_oldest :
+  assert property (req_valid && (req_kind == KT_WR_PRECODER) |-> any_job && (req_tag == oldest_tag));
+
   a_precoder_contiguous :
   assert property (req_valid && (req_kind == KT_WR_PRECODER) |-> ctx[req_tag].precoder_en &&
       (req_addr == (prec_seen_q ? prec_next_q : {ctx[req_tag].precoder_addr[KtAddrW-1:6], 6'd0})));

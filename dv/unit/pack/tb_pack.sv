@@ -212,6 +212,14 @@ module tb_pack;
         job.precoder_en = 1'b1;
         job.antennas = 32;
       end
+      18: begin
+        job.layers = 6;
+        job.rb_count = 5;
+        job.dfts = 16'h0021;
+        job.precoder_en = 1'b1;
+        job.abort_mode = 2;
+        job.abort_detail = 3;
+      end
       7: begin
         job.precoder_en = 1'b1;
         job.antennas = 64;
