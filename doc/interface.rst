@@ -256,7 +256,7 @@ All fields are little-endian 32-bit words. Bytes 0x80 to 0xFF are not read.
      - status record; bits 5:0 are ignored
    * - 0x68, 0x6C
      - ``SCRATCH_ADDR``
-     - DFT-s-OFDM scratch base
+     - DFT-s-OFDM scratch base; bits 5:0 are ignored
    * - 0x78, 0x7C
      - ``PRECODER_ADDR``
      - precoder weight base; bits 5:0 are ignored
@@ -329,8 +329,8 @@ Every complex value in memory is 32 bits: I in bits 15:0 and Q in bits 31:16, tw
      - ``STATUS_ADDR`` with bits 5:0 cleared
      - 128-byte status record
    * - DFT-s-OFDM scratch
-     - ``SCRATCH_ADDR + 576 N l + 4 (12 N t + k)``
-     - equalized symbol x~ of DFT-s-OFDM layer l at (t, k), 16-bit I and Q in the symbol scale, zero where the RE is erased
+     - ``S + 576 N l + 4 (12 N t + k)``
+     - equalized symbol x~ of DFT-s-OFDM layer l at (t, k), 16-bit I and Q in the symbol scale, zero where the RE is erased (S is ``SCRATCH_ADDR`` with bits 5:0 cleared)
    * - precoder header
      - ``P + r (64 + 4 B U)``
      - 32-bit header of RB r (P is ``PRECODER_ADDR`` with bits 5:0 cleared)
@@ -533,4 +533,8 @@ cycles of its descriptor's arrival, with Lr the read latency and Lw the write re
 
 ``c = max( B/2, ceil(B (U (U+1)/2 + 12 U) / lanes), 3 U, C(U) )``
 
-C(U) is the Cholesky engine's interval per subcarrier: 33 cycles for U up to 8 and 82 cycles for U from 9 to 16. The factor 3 covers ready withheld on up to 10% of cycles and pipeline fill. A job that waits behind an earlier job counts from the earlier job's completion. The testbench checks this bound for every job.
+C(U) is the Cholesky engine's interval per subcarrier: 33 cycles for U up to 8 and 82 cycles for U from 9 to 16. The factor 3 covers ready withheld on up to 10% of cycles and pipeline fill. A job with D DFT-s-OFDM layers adds its transform pass,
+
+``T_pass = 3 (12 D (M + 32) + 8 M) + 4 (Lr + Lw)``
+
+cycles with M = 12 N, for twelve rows per layer at one point per cycle, a fixed cost per row, the fill of the IDFT and the latencies of the fence, the scratch reads and the last LLR writes. A job that waits behind an earlier job counts from the earlier job's completion. The testbench checks this bound for every job.
