@@ -262,7 +262,7 @@ Two gather banks of four lane RAMs (1,152 x 64 bits each, 36 KB per bank) hold o
 
 The packer has five sources of writes, and the oldest job's requests are taken from them in this order of priority: the status record, a fault map line, a precoder burst, a burst of transform-pass LLRs and a gather run. A request is issued only when its data is queued or, for a gather run, when the run's bank reads can start, so no request waits on a later one. An order queue of four entries remembers the source of each request and steers the write data.
 
-- Scratch rows. On a retirement beat the demapper puts x~ of a DFT-s-OFDM lane into bytes 3:0 of the lane, I low and Q high, and zero where the RE is erased. The gather stores it like any layer-RE, and the drain writes such a layer as if it were 16QAM, at ``SCRATCH_ADDR + 576 N l`` instead of the layer's LLR buffer, with kind ``KT_WR_SCRATCH``. The drain places runs in 8-byte granules, so ``SCRATCH_ADDR`` must be a multiple of 64 like the LLR base.
+- Scratch rows. On a retirement beat the demapper puts x~ of a DFT-s-OFDM lane into bytes 3:0 of the lane, I low and Q high, and zero where the RE is erased. The gather stores it like any layer-RE, and the drain writes such a layer as if it were 16QAM, at ``S + 576 N l`` instead of the layer's LLR buffer, with kind ``KT_WR_SCRATCH``. S has bits 5:0 of ``SCRATCH_ADDR`` cleared, so every scratch row starts on an 8-byte granule.
 - Fence. Once the fill side has taken the job's last retirement beat, no group of the job is left in the drain and every scratch write has its completion, the packer pulses ``fence_valid`` with the job's tag. Only the oldest job writes, so a job is fenced after the status of every earlier job, and one register per layer is enough to hold the ``rho_bar`` values that the pass sends next.
 - Transform-pass LLRs. Transform beats pass by the gather into ``kt_pack_pass``. The pass runs layers and symbols in order, so the LLR buffer of a DFT-s-OFDM layer arrives as one stream of 144 N Qm bytes from ``LLR_ADDR + l LLR_STRIDE``. Each beat adds Qm / 2 granules to the current line, and a layer ends on a full line or on a line of four granules. The layer offset l ``LLR_STRIDE`` is formed as four shifted terms in a stage of its own.
 - Precoder lines. The N blocks of a job lie back to back from P, so line n of RB r always follows the line before it, and line 0 of RB 0 restarts the address at P. A block is counted when its last line is written.

@@ -140,7 +140,6 @@ Weaknesses
 - The entry information beside the store (exponents, flags, step error, layer and channel exponents) is kept in flops for 32 entries, about 5 kbit.
 - The engines of ``make test-sched`` are behavioral models that return fixed functions of each request, so the unit test checks the routing of base inverses, results, flags and order, not the step arithmetic.
 - The scratch rows, the fence, the transform-pass LLRs, the averaged SINR sums and the precoder lines of the packer are tested in ``make test-pack`` only, against a transform pass and a precoder that the testbench models. At the top level the packer's ``dfts`` and ``prec`` ports are tied off until the transform pass and the precoder export are connected.
-- ``SCRATCH_ADDR`` must be a multiple of 64, because the drain places its runs in 8-byte granules. No descriptor check enforces it, and a descriptor with another base gets misplaced scratch bytes.
 - The packer trusts the transform pass to send its beats in the order of the beat format. ``kt_pack_pass`` ends a layer's last line on the beat of symbol 11 that holds the last time point, and only the checker's ``a_pass_order`` catches a broken sequence.
 - The transform-pass LLRs and the precoder lines each use a ``kt_pack_lines`` queue of eight 525-bit lines, which ``kt_fifo`` places in a two-port RAM. Neither queue has been synthesized, and the timing of the packer's new logic has not been measured.
 - The fault map of a job with DFT-s-OFDM layers is written during retirement, before the transform pass ends, and only its status record waits for the pass.

@@ -424,7 +424,8 @@ module kt_pack_chk
           longint'(kt_qm(kt_mod_e'(job_ctx.modulation[layer])));
     end
     scratch_row = 48 * longint'(job_ctx.rb_count);
-    base = beat_scratch ? longint'(job_ctx.scratch_addr) : longint'(job_ctx.llr_addr);
+    base = beat_scratch ? longint'({job_ctx.scratch_addr[KtAddrW-1:6], 6'd0}) :
+        longint'(job_ctx.llr_addr);
     stride = beat_scratch ? KtSymbols * scratch_row : longint'(job_ctx.llr_stride);
 
     strobe_low = 0;

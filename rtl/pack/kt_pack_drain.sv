@@ -179,7 +179,7 @@ module kt_pack_drain
           layer_q <= '0;
           symbol_q <= '0;
           layer_addr_q <= ctx.ctx[group.tag].llr_addr;
-          scratch_addr_q <= ctx.ctx[group.tag].scratch_addr;
+          scratch_addr_q <= {ctx.ctx[group.tag].scratch_addr[KtAddrW-1:6], 6'd0};
           scratch_step_q <= 19'({ctx.ctx[group.tag].rb_count, 9'd0}) +
             19'({ctx.ctx[group.tag].rb_count, 6'd0});
           sc_offset_q <= 16'({group.rb_base, 3'b000}) + 16'({group.rb_base, 2'b00});
@@ -219,7 +219,7 @@ module kt_pack_drain
               layer_q <= '0;
               symbol_q <= symbol_q + 1'b1;
               layer_addr_q <= ctx.ctx[tag_q].llr_addr;
-              scratch_addr_q <= ctx.ctx[tag_q].scratch_addr;
+              scratch_addr_q <= {ctx.ctx[tag_q].scratch_addr[KtAddrW-1:6], 6'd0};
               sc_offset_q <= sc_offset_q + 16'(sc_step_q);
             end else begin
               layer_q <= layer_q + 1'b1;

@@ -281,9 +281,10 @@ module tb_pack;
     job.status_addr = round_up(job.fault_addr + 48 * job.rb_count, 64) + 64 * $urandom_range(1) +
         $urandom_range(63);
     job.precoder_addr = round_up(job.status_addr + 128, 64) + 64 * $urandom_range(1) + $urandom_range(63);
+    // bits 5:0 of the scratch base are ignored
     job.scratch_addr = round_up(job.precoder_addr, 64) + job.rb_count * 64 * job.block_lines() +
-        64 * $urandom_range(3);
-    next_free = job.scratch_addr + 576 * job.rb_count * job.layers;
+        64 * $urandom_range(3) + $urandom_range(63);
+    next_free = (job.scratch_addr & ~longint'(63)) + 576 * job.rb_count * job.layers;
 
     // subcarrier records
     job.fault = new[job.sc_count()];
@@ -791,7 +792,7 @@ module tb_pack;
       end
       KT_WR_SCRATCH: begin
         int layer;
-        offset = addr - job.scratch_addr;
+        offset = addr - (job.scratch_addr & ~longint'(63));
         layer  = int'(offset / (576 * job.rb_count));
         if (offset < 0 || layer >= job.layers || !job.dfts[layer]) begin
           $fatal(1, "pack: job %0d scratch write to %h outside its rows", job.index, addr);
@@ -957,7 +958,7 @@ module tb_pack;
 
   // scratch byte of DFT-s-OFDM layer l at (t, k): SCRATCH_ADDR + 576 N l + 4 (12 N t + k)
   function automatic longint scratch_byte_addr(pack_job job, int layer, int symbol, int sc, int byte_index);
-    return job.scratch_addr + 576 * job.rb_count * layer + 4 * (12 * job.rb_count * symbol + sc) + byte_index;
+    return (job.scratch_addr & ~longint'(63)) + 576 * job.rb_count * layer + 4 * (12 * job.rb_count * symbol + sc) + byte_index;
   endfunction
 
   // At the fence every scratch byte of the job is written and no scratch write is owed.
