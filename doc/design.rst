@@ -111,7 +111,7 @@ All links are valid/ready handshakes unless stated otherwise, and every unit tha
      - four layer-REs per beat: per subcarrier, per symbol, layers 4g to 4g+3. ``job_last`` marks the job's final beat
    * - ``kt_llr_if``
      - demapper, packer
-     - LLRs in the order of ``kt_re_if``
+     - LLRs in the order of ``kt_re_if``, with ``transform`` passed on. A lane of a DFT-s-OFDM layer on a retirement beat carries x~ in bytes 3:0 instead of LLRs
    * - ``kt_stat_if``
      - small-matrix engine, packer
      - one record per subcarrier in order: fault entry, per-layer SINR and its validity, clipped RE count
