@@ -29,9 +29,12 @@ module kt_pack
   localparam int StatusBeats = KtStatusBytes / (KtWrDataW / 8);
   localparam int WordsPerBeat = KtWrDataW / 32;
 
+  // the job's DFT-s-OFDM and precoder flags are registered as it arrives
   typedef struct packed {
     logic [KtTagW-1:0] tag;
     logic              no_data;
+    logic              dfts;
+    logic              precoder;
   } job_t;
 
   typedef enum logic [1:0] {
@@ -51,19 +54,26 @@ module kt_pack
 
   // JOB RING
   // Every side of the packer walks the jobs in ring order with its own pointer.
-  job_t [   Jobs-1:0]       jobs_q;
-  logic [   Jobs-1:0][31:0] cycles_q;  // since the job's arrival, saturating
-  logic [JobPtrW-1:0]       job_wr_q;
-  logic [JobPtrW-1:0]       fill_rd_q;
-  logic [JobPtrW-1:0]       stat_rd_q;
-  logic [JobPtrW-1:0]       done_rd_q;
-  logic                     fill_next;
-  logic                     stat_next;
-  logic                     done_next;
-  logic                     job_take;
+  job_t [       Jobs-1:0]       jobs_q;
+  logic [       Jobs-1:0][31:0] cycles_q;  // since the job's arrival, saturating
+  logic [    JobPtrW-1:0]       job_wr_q;
+  logic [    JobPtrW-1:0]       fill_rd_q;
+  logic [    JobPtrW-1:0]       stat_rd_q;
+  logic [    JobPtrW-1:0]       done_rd_q;
+  logic                         fill_next;
+  logic                         stat_next;
+  logic                         done_next;
+  logic                         job_take;
+
+  logic [KtMaxLayers-1:0]       job_dfts_layers;
+  logic                         job_dfts;
+  logic                         job_precoder;
 
   assign job.ready = (job_wr_q != {~done_rd_q[KtTagW], done_rd_q[KtTagW-1:0]});
-  assign job_take  = job.valid && job.ready;
+  assign job_dfts_layers = ctx.ctx[job.tag].dfts & kt_layer_mask(ctx.ctx[job.tag].layers);
+  assign job_dfts = HasIdft && !job.no_data && (job_dfts_layers != '0);
+  assign job_precoder = HasPrecoder && !job.no_data && ctx.ctx[job.tag].precoder_en;
+  assign job_take = job.valid && job.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -82,7 +92,12 @@ module kt_pack
         end
       end
       if (job_take) begin
-        jobs_q[job_wr_q[KtTagW-1:0]] <= '{tag: job.tag, no_data: job.no_data};
+        jobs_q[job_wr_q[KtTagW-1:0]] <= '{
+            tag: job.tag,
+            no_data: job.no_data,
+            dfts: job_dfts,
+            precoder: job_precoder
+        };
         job_wr_q <= job_wr_q + 1'b1;
       end
       if (fill_next) fill_rd_q <= fill_rd_q + 1'b1;
@@ -437,8 +452,8 @@ module kt_pack
       !(group_valid && (group_head.tag == cur_job.tag)) && !(line_valid && (line_tag == cur_job.tag)) &&
       !(prec_held_valid && (prec_held_tag == cur_job.tag)) &&
       !(pass_held_valid && (pass_held_tag == cur_job.tag)) && !req_q_valid && (outstanding_q == '0);
-  assign blocks_wait = HasPrecoder && ctx.ctx[cur_job.tag].precoder_en && !cur_job.no_data &&
-      !ctx.abort[cur_job.tag] && (blocks_q != ctx.ctx[cur_job.tag].rb_count);
+  assign blocks_wait = cur_job.precoder && !ctx.abort[cur_job.tag] &&
+      (blocks_q != ctx.ctx[cur_job.tag].rb_count);
   // A job with DFT-s-OFDM layers reports once its transform pass has ended and
   // the SINR sums of those layers are formed.
   assign pass_wait = cur_dfts && !ctx.abort[cur_job.tag] && (!pass_done_q || !snap_final);
@@ -775,9 +790,7 @@ module kt_pack
   logic                    fenced_q;
   logic                    fence_ready;
 
-  assign cur_dfts = HasIdft && !cur_job.no_data && ((ctx.ctx[cur_job.tag].dfts & kt_layer_mask(
-      ctx.ctx[cur_job.tag].layers
-  )) != '0);
+  assign cur_dfts = cur_job.dfts;
   assign fence_ready = cur_valid && cur_dfts && !fenced_q && !ctx.abort[cur_job.tag] &&
       (fill_rd_q != done_rd_q) && !(group_valid && (group_head.tag == cur_job.tag)) &&
       !(req_q_valid && (req_kind_q == KT_WR_SCRATCH)) && (scratch_out_q == '0);
@@ -798,8 +811,9 @@ module kt_pack
     end
   end
 
-  // outputs of the queues that the checker reads
+  // outputs of the queues that the checker reads, and job flags that only the oldest job needs
   logic unused_ready;
-  assign unused_ready = ^{group_push_ready, order_push_ready, wr.b_tag};
+  assign unused_ready = ^{group_push_ready, order_push_ready, wr.b_tag, fill_job.dfts, fill_job.precoder,
+      stat_job.dfts, stat_job.precoder};
 
 endmodule
