@@ -768,8 +768,9 @@ module kt_pack_chk
   c_scratch_error :
   cover property (b_valid && (b_kind == KT_WR_SCRATCH) && (b_detail != '0));
 
+  // an LLR completion with an error after the fence, nearly always of a transform-pass write
   c_pass_error :
-  cover property (b_valid && (b_kind == KT_WR_LLR) && (b_detail != '0) && pass_last_q);
+  cover property (b_valid && (b_kind == KT_WR_LLR) && (b_detail != '0) && fenced_q);
 
   c_pass_held :
   cover property (llr_valid && llr_transform && !llr_ready);
