@@ -276,7 +276,7 @@ The status record of a job is requested when all of the following hold:
 - for a job with DFT-s-OFDM layers, the pass's last beat has been packed and the SINR sums of those layers are formed
 - for an aborted job, ``pipe_busy`` of its tag is low
 
-The SINR sum of a DFT-s-OFDM layer first counts the subcarriers where the layer is not erased. After the pass has ended, one multiplier replaces each count by count x ``rho_bar``, one layer per cycle with the product registered, so the products take 18 cycles per job.
+The SINR sum of a DFT-s-OFDM layer first counts the subcarriers where the layer is not erased. After the pass has ended, one multiplier replaces each count by count x ``rho_bar``, one layer per cycle. The operands and the product are registered, so the products take 19 cycles per job.
 
 We write the fault map of a job with DFT-s-OFDM layers as it arrives and do not hold it until the pass ends. Holding it would stop the stat link, which would stall the small-matrix engine before the job's last retirement beat, and the fence waits for that beat. Precoder lines and LLR beats are taken into separate queues, so lines of the next job never block the current job's LLRs, and the other way round.
 

@@ -55,8 +55,8 @@ module kt_pack_pass
   end
 
   // STAGE 1
-  // The layer offset l LLR_STRIDE is a 4 x 32 product, formed here as four
-  // shifted terms and added to LLR_ADDR in the next stage.
+  // The layer offset l LLR_STRIDE is a 4 x 32 product. It is formed here as two
+  // sums of two shifted terms each, which the next stage adds to LLR_ADDR.
   logic                                         p1_valid;
   logic                                         p1_ready;
   logic [         KtTagW-1:0]                   p1_tag;
@@ -65,17 +65,19 @@ module kt_pack_pass
   logic                                         p1_last;  // last beat of the pass
   logic [                2:0]                   p1_count;  // granules of the vector, Qm / 2
   logic [PackVecGranules-1:0][PackGranuleW-1:0] p1_vec;
-  logic [               35:0]                   p1_offset;
+  logic [               34:0]                   p1_offset_low;  // bits 1:0 of l
+  logic [               35:0]                   p1_offset_high;  // bits 3:2 of l
 
   logic                                         beat_start;
   logic                                         beat_end;
-  logic [               35:0]                   offset;
+  logic [               34:0]                   offset_low;
+  logic [               35:0]                   offset_high;
 
   always_comb begin
     logic [31:0] stride;
     stride = ctx.ctx[beat.tag].llr_stride;
-    offset = (beat.layer[0] ? 36'(stride) : '0) + (beat.layer[1] ? {3'd0, stride, 1'b0} : '0) +
-        (beat.layer[2] ? {2'd0, stride, 2'b0} : '0) + (beat.layer[3] ? {1'd0, stride, 3'b0} : '0);
+    offset_low = (beat.layer[0] ? 35'(stride) : '0) + (beat.layer[1] ? {2'd0, stride, 1'b0} : '0);
+    offset_high = (beat.layer[2] ? {2'd0, stride, 2'b0} : '0) + (beat.layer[3] ? {1'd0, stride, 3'b0} : '0);
   end
 
   assign beat_start = (beat.symbol == '0) && (beat.sc == '0);
@@ -100,7 +102,10 @@ module kt_pack_pass
       p1_last  <= beat.job_last;
       p1_count <= 3'(beat.modulation) + 3'd1;
       p1_vec   <= packed_bytes;
-      if (beat_start) p1_offset <= offset;
+      if (beat_start) begin
+        p1_offset_low  <= offset_low;
+        p1_offset_high <= offset_high;
+      end
     end
   end
 
@@ -114,7 +119,6 @@ module kt_pack_pass
   logic [PackGranules-1:0][PackGranuleW-1:0] cur_line;
   logic [PackGranules-1:0]                   cur_mask;
   logic [             2:0]                   cur_pos;
-  logic [     KtAddrW-1:0]                   cur_addr;
   logic                                      cur_first;
   logic [WideGranules-1:0][PackGranuleW-1:0] wide;
   logic [WideGranules-1:0]                   wide_mask;
@@ -128,7 +132,6 @@ module kt_pack_pass
     cur_line = p1_start ? '0 : line_q;
     cur_mask = p1_start ? '0 : mask_q;
     cur_pos = p1_start ? '0 : pos_q;
-    cur_addr = p1_start ? ctx.ctx[p1_tag].llr_addr + KtAddrW'(p1_offset) : addr_q;
     cur_first = p1_start || first_q;
     fill = 4'(cur_pos) + 4'(p1_count);
 
@@ -155,20 +158,16 @@ module kt_pack_pass
     if (!rst_n) begin
       mask_q  <= '0;
       pos_q   <= '0;
-      addr_q  <= '0;
       first_q <= 1'b0;
     end else if (p1_valid && p1_ready) begin
       pos_q <= fill[2:0];
-      // no line closes on the first beat of a layer, so the base address is only registered then
       if (emit) begin
         for (int granule = 0; granule < PackGranules; granule++) begin
           mask_q[granule] <= (granule < PackVecGranules) ? wide_mask[PackGranules+granule] : 1'b0;
         end
-        addr_q  <= addr_q + KtAddrW'(KtWrDataW / 8);
         first_q <= 1'b0;
       end else begin
         mask_q  <= next_mask;
-        addr_q  <= cur_addr;
         first_q <= cur_first;
       end
     end
@@ -187,6 +186,28 @@ module kt_pack_pass
     end
   end
 
+  // LINE ADDRESS
+  // No line closes on the first beat of a layer, so that beat only loads the
+  // layer's base into base_q, and the layer's first line is placed there.
+  logic [KtAddrW-1:0] base_q;
+  logic [KtAddrW-1:0] line_addr;
+
+  assign line_addr = first_q ? base_q : addr_q;
+
+  always_ff @(posedge clk) begin
+    if (p1_valid && p1_start) begin
+      base_q <= ctx.ctx[p1_tag].llr_addr + KtAddrW'(p1_offset_low) + KtAddrW'(p1_offset_high);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      addr_q <= '0;
+    end else if (p1_valid && emit && line_ready) begin
+      addr_q <= line_addr + KtAddrW'(KtWrDataW / 8);
+    end
+  end
+
   // LINE QUEUE
   logic              lines_held;
   logic [KtTagW-1:0] lines_held_tag;
@@ -199,10 +220,10 @@ module kt_pack_pass
       .in_valid     (p1_valid && emit),
       .in_ready     (line_ready),
       .in_tag       (p1_tag),
-      .in_addr      (cur_addr),
+      .in_addr      (line_addr),
       .in_data      (next_line),
       .in_granules  (next_mask),
-      .in_first     (cur_first),
+      .in_first     (first_q),
       .in_final     (p1_end),
       .in_mark      (1'b0),
       .run_valid    (run_valid),

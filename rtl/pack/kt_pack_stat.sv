@@ -234,13 +234,19 @@ module kt_pack_stat
   end
 
   // DFT-S-OFDM SINR SUMS
-  // One layer per cycle through one multiplier, the product registered before
-  // it replaces the count. A count of at most 3,276 times a 20-bit rho_bar fits 32 bits.
+  // One layer per cycle through one multiplier. The count and rho_bar of the
+  // layer are selected into registers first, and the product is registered
+  // before it replaces the count. A count of at most 3,276 times a 20-bit
+  // rho_bar fits 32 bits.
   localparam int CountW = 12;
 
   logic                               scale_run_q;
   logic                               scaled_q;
   logic [   KtLayerW-1:0]             scale_layer_q;
+  logic                               operand_valid_q;
+  logic [   KtLayerW-1:0]             operand_layer_q;
+  logic [     CountW-1:0]             operand_count_q;
+  logic [     KtRhoW-1:0]             operand_rho_q;
   logic                               product_valid_q;
   logic [   KtLayerW-1:0]             product_layer_q;
   logic [           31:0]             product_q;
@@ -265,9 +271,11 @@ module kt_pack_stat
       scale_run_q <= 1'b0;
       scaled_q <= 1'b0;
       scale_layer_q <= '0;
+      operand_valid_q <= 1'b0;
       product_valid_q <= 1'b0;
     end else begin
-      product_valid_q <= scale_run_q && snap_dfts[scale_layer_q];
+      operand_valid_q <= scale_run_q && snap_dfts[scale_layer_q];
+      product_valid_q <= operand_valid_q;
       if (snap_release) begin
         scaled_q <= 1'b0;
       end else if (scale_start && snap_valid && !scale_run_q && !scaled_q) begin
@@ -285,8 +293,13 @@ module kt_pack_stat
 
   always_ff @(posedge clk) begin
     if (scale_run_q) begin
-      product_layer_q <= scale_layer_q;
-      product_q <= 32'(snap_sinr[scale_layer_q][CountW-1:0]) * 32'(rho_q[scale_layer_q]);
+      operand_layer_q <= scale_layer_q;
+      operand_count_q <= snap_sinr[scale_layer_q][CountW-1:0];
+      operand_rho_q   <= rho_q[scale_layer_q];
+    end
+    if (operand_valid_q) begin
+      product_layer_q <= operand_layer_q;
+      product_q <= 32'(operand_count_q) * 32'(operand_rho_q);
     end
   end
 
@@ -298,8 +311,9 @@ module kt_pack_stat
     end
   end
 
-  // The last product lands in the cycle after the run ends, together with scaled_q.
-  assign snap_final = snap_valid && ((snap_dfts == '0) || (scaled_q && !product_valid_q));
+  // The last product lands two cycles after the run ends.
+  assign snap_final = snap_valid &&
+      ((snap_dfts == '0) || (scaled_q && !operand_valid_q && !product_valid_q));
 
   // FAULT MAP LINES
   line_t line_new;
