@@ -264,8 +264,9 @@ module kt_pack_pass
     end
   end
 
-  assign held_valid = (p1_valid && !ctx.abort[p1_tag]) || (partial_q && !ctx.abort[packed_tag_q]) ||
-      lines_held;
-  assign held_tag = p1_valid ? p1_tag : partial_q ? packed_tag_q : lines_held_tag;
+  // A beat in stage 1 counts even for an aborted job, so that its line reaches
+  // the queue, where it is dropped, before the job's status.
+  assign held_valid = p1_valid || (partial_q && !ctx.abort[packed_tag_q]) || lines_held;
+  assign held_tag   = p1_valid ? p1_tag : partial_q ? packed_tag_q : lines_held_tag;
 
 endmodule
