@@ -59,6 +59,7 @@ module tb_pack;
     longint status_request;
     int worst;
     bit first_data_write;
+    bit [7:0] kinds_written;  // write kinds seen, bit 7 for LLRs of DFT-s-OFDM layers
 
     function int qm(int layer);
       return 2 * (mods[layer] + 1);
@@ -833,6 +834,7 @@ module tb_pack;
       if (wr_link.req_valid && wr_link.req_ready) begin
         request_t request;
         pack_job  job;
+        int       kind_bit;
         request.addr = longint'(wr_link.req_addr);
         request.beats = int'(wr_link.req_beats);
         request.beat = 0;
@@ -844,12 +846,13 @@ module tb_pack;
                  done_index);
         end
         request.detail = 0;
+        kind_bit = (request.kind == KT_WR_LLR &&
+                    job.dfts[int'((request.addr - job.llr_addr) / job.llr_stride)]) ? 7 : int'(request.kind);
         if (request.kind == KT_WR_STATUS) begin
           request.detail = job.status_error;
           job.status_request = cycle;
-        end else if (job.write_error != 0 && (!job.first_data_write || $urandom_range(
-                4
-            ) == 0)) begin
+        end else if (job.write_error != 0 && (!job.first_data_write || !job.kinds_written[kind_bit] ||
+                                              $urandom_range(4) == 0)) begin
           // Only the first data write carries the largest detail, so a record that kept
           // the latest error instead of the worst one shows.
           request.detail = job.write_error;
@@ -865,6 +868,7 @@ module tb_pack;
           end
         end
         job.first_data_write = 1'b1;
+        job.kinds_written[kind_bit] = 1'b1;
         requests.push_back(request);
         request_total++;
       end
