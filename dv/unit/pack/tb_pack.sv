@@ -31,7 +31,8 @@ module tb_pack;
     int pass_abort_beat;
 
     // planned events
-    int abort_mode;  // 0 none, 1 during the LLR stream, 2 after its last beat, 3 in the transform pass
+    int abort_mode;  // 0 none, 1 during the LLR stream, 2 after its last beat, 3 in the transform pass,
+                     // 4 once the packer has taken the pass's last beat
     int abort_beat;
     int extra_tokens;  // tokens still sent after the abort
     kt_code_e abort_code;
@@ -235,6 +236,17 @@ module tb_pack;
         job.write_error = 2;
       end
       9: job.write_error = 3;
+      // Job 19 is aborted while the SINR sums of its DFT-s-OFDM layers are being
+      // formed, and job 20 then needs its own sums formed.
+      19: begin
+        job.layers = 4;
+        job.rb_count = 2;
+        job.dfts = 16'h000A;
+        job.precoder_en = 1'b0;
+        job.abort_mode = 4;
+        job.abort_detail = 2;
+        job.gap_percent = 0;
+      end
       11: job.write_error = 1;
       12: job.status_error = 1;
       15: begin
@@ -247,7 +259,11 @@ module tb_pack;
         job.early_code = KT_CODE_UNSUPPORTED;
         job.early_detail = 0;
       end
-      20: job.write_error = 2;
+      20: begin
+        job.write_error = 2;
+        job.layers = 3;
+        job.dfts = 16'h0005;
+      end
       21: begin
         job.precoder_en  = 1'b1;
         job.abort_mode   = 1;
@@ -386,6 +402,12 @@ module tb_pack;
         job_link.no_data <= job.no_data;
       end
 
+      // A job of abort mode 4 is aborted as soon as the packer has taken the last beat of its pass.
+      if (done_index < job_count && jobs[done_index].abort_mode == 4 && jobs[done_index].llr_done &&
+          u_dut.pass_done_q) begin
+        abort_request[done_index] = 1'b1;
+      end
+
       // planned aborts
       for (int index = 0; index < job_count; index++) begin
         pack_job job;
@@ -399,7 +421,7 @@ module tb_pack;
               detail: 8'(job.abort_detail),
               addr: KtAddrW'(job.abort_addr)
           };
-          busy_delay[job.tag] = $urandom_range(3000, 200);
+          busy_delay[job.tag] = (job.abort_mode == 4) ? 0 : $urandom_range(3000, 200);
         end
       end
 
@@ -765,6 +787,7 @@ module tb_pack;
   int           error_scratch;
   int           error_precoder;
   int           error_pass;  // LLR writes of a DFT-s-OFDM layer
+  bit           fast;
 
   function automatic void check_owner(request_t request, longint addr);
     pack_job job;
@@ -828,6 +851,10 @@ module tb_pack;
         w_ready_percent = ($urandom_range(3) == 0) ? 100 : $urandom_range(90, 10);
       end
 
+      // The memory answers at once while a job of abort mode 4 is the oldest, so that
+      // its status can be written before the SINR sums of its layers are formed.
+      fast = (done_index < job_count) && (jobs[done_index].abort_mode == 4);
+
       // requests
       if (wr_link.req_valid && ctx_link.halted) $fatal(1, "pack: write request while halted");
       if (wr_link.req_valid && first_request_cycle < 0) first_request_cycle = cycle;
@@ -872,7 +899,7 @@ module tb_pack;
         requests.push_back(request);
         request_total++;
       end
-      wr_link.req_ready <= ($urandom_range(99) < ready_percent);
+      wr_link.req_ready <= fast || ($urandom_range(99) < ready_percent);
 
       // data
       if (wr_link.w_valid && wr_link.w_ready) begin
@@ -898,12 +925,12 @@ module tb_pack;
           completion.tag = jobs[requests[0].job].tag;
           completion.kind = requests[0].kind;
           completion.detail = requests[0].detail;
-          completion.due = cycle + $urandom_range(80, 1);
+          completion.due = cycle + (fast ? 1 : $urandom_range(80, 1));
           completions.push_back(completion);
           void'(requests.pop_front());
         end
       end
-      wr_link.w_ready <= ($urandom_range(99) < w_ready_percent);
+      wr_link.w_ready <= fast || ($urandom_range(99) < w_ready_percent);
 
       // completions, in any order
       wr_link.b_valid <= 1'b0;
@@ -1193,6 +1220,11 @@ module tb_pack;
       $fatal(1,
              "pack: plan not exercised: %0d halts, %0d write errors, %0d dropped beats, %0d codes",
              halts_seen, error_total, llr_dropped_sent, code_seen.size());
+    end
+    foreach (jobs[index]) begin
+      if (jobs[index].abort_mode == 4 && !jobs[index].aborted) begin
+        $fatal(1, "pack: plan not exercised: job %0d was not aborted after its transform pass", index);
+      end
     end
     $display(
         "pack: PASS, %0d jobs in order, %0d LLR and %0d fault bytes matched, %0d LLR beats, %0d stat records,",
