@@ -274,9 +274,12 @@ module kt_pack_stat
       operand_valid_q <= 1'b0;
       product_valid_q <= 1'b0;
     end else begin
-      operand_valid_q <= scale_run_q && snap_dfts[scale_layer_q];
-      product_valid_q <= operand_valid_q;
+      operand_valid_q <= scale_run_q && !snap_release && snap_dfts[scale_layer_q];
+      product_valid_q <= operand_valid_q && !snap_release;
+      // The status of an aborted job does not wait for the sums, so its release
+      // also ends a run, or the run would finish into the next job's snapshot.
       if (snap_release) begin
+        scale_run_q <= 1'b0;
         scaled_q <= 1'b0;
       end else if (scale_start && snap_valid && !scale_run_q && !scaled_q) begin
         scale_run_q   <= 1'b1;
