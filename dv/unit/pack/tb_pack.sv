@@ -5,6 +5,7 @@ module tb_pack;
   localparam int WatchdogCycles = 4_000_000;
   localparam int DefaultJobs = 28;
   localparam longint FirstAddr = 40'h0F_FFF0_0000;  // jobs cross the 4 GB line early
+  localparam int PrecBurstLines = 16;
 
   // JOB RECORD
   class pack_job;
@@ -893,6 +894,14 @@ module tb_pack;
           if (request.kind == KT_WR_LLR && job.dfts[int'((request.addr - job.llr_addr) / job.llr_stride)]) begin
             error_pass++;
           end
+        end
+        // Precoder lines leave in bursts of 16 lines, only the last burst of a job being shorter,
+        // so that the blocks of a full carrier take few of the write port's bursts.
+        if (request.kind == KT_WR_PRECODER && request.beats != PrecBurstLines &&
+            request.addr + 64 * request.beats !=
+            (job.precoder_addr & ~longint'(63)) + 64 * job.rb_count * job.block_lines()) begin
+          $fatal(1, "pack: job %0d precoder burst of %0d lines at %h ends before the job's last line",
+                 job.index, request.beats, request.addr);
         end
         job.first_data_write = 1'b1;
         job.kinds_written[kind_bit] = 1'b1;
