@@ -386,7 +386,12 @@ module kt_pack
       end
     end
 
-    kt_pack_lines u_prec_lines (
+    // Blocks are written in bursts of 16 lines. With bursts of 4 the blocks of a
+    // full carrier outrun the write port's burst rate and hold up the LLR runs.
+    kt_pack_lines #(
+        .DEPTH    (16),
+        .MAX_BURST(16)
+    ) u_prec_lines (
         .clk          (clk),
         .rst_n        (rst_n),
         .abort        (ctx.abort),
