@@ -267,7 +267,7 @@ The packer has five sources of writes, and the oldest job's requests are taken f
 - Transform-pass LLRs. Transform beats pass by the gather into ``kt_pack_pass``. The pass runs layers and symbols in order, so the LLR buffer of a DFT-s-OFDM layer arrives as one stream of 144 N Qm bytes from ``LLR_ADDR + l LLR_STRIDE``. Each beat adds Qm / 2 granules to the current line, and a layer ends on a full line or on a line of four granules. The layer offset l ``LLR_STRIDE`` is formed as four shifted terms in a stage of its own.
 - Precoder lines. The N blocks of a job lie back to back from P, so line n of RB r always follows the line before it, and line 0 of RB 0 restarts the address at P. A block is counted when its last line is written.
 
-Transform-pass LLRs and precoder lines each go through a ``kt_pack_lines`` queue of eight lines, which issues a burst of up to four consecutive lines once all of them are queued. Lines of a job that is aborted are dropped at the head of the queue, except those of a burst already requested, which are still sent.
+Transform-pass LLRs and precoder lines each go through a ``kt_pack_lines`` queue, which issues a burst of consecutive lines once all of them are queued. The transform pass uses a queue of eight lines and bursts of up to four. The precoder uses a queue of 16 lines and bursts of 16, because a block at (64, 8) has 33 lines, and in bursts of four the blocks of a full carrier take more bursts than the write port issues beside the LLR runs. Lines of a job that is aborted are dropped at the head of the queue, except those of a burst already requested, which are still sent.
 
 The status record of a job is requested when all of the following hold:
 
