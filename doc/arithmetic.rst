@@ -354,6 +354,47 @@ Against the exact unitary IDFT y (floating point, clamped to +-32767), every tra
 
 where sigma is the RMS of the exact output over its I and Q values. At unit energy (sigma = 2,896) this is 0.88 LSB RMS and 4.2 LSB peak. The fixed part covers the final rounding (0.29 LSB RMS). The part in sigma covers the four 18-bit buffers, whose rounding noise follows each frame's peak.
 
+DFT-s-OFDM transform pass
+-------------------------
+
+A DFT-s-OFDM layer is equalized like a CP-OFDM layer, but its symbols go to scratch instead of the demapper (``doc/interface.rst`` gives the layout). Once the job has retired, the transform pass forms one averaged gain per DFT-s-OFDM layer, transforms every (layer, symbol) row and demaps the time points with that gain. M = 12 N is the length of the allocation.
+
+Averaged gain
+~~~~~~~~~~~~~
+
+For a DFT-s-OFDM layer l, the sum runs over every subcarrier k of the allocation, M terms:
+
+``Sigma_l = sum over k of mu16_l(k)``
+
+with mu16 from ``Gain and SINR``, one value per subcarrier and layer. Erased subcarriers are included with the mu16 that the engine forms for them, so a ``FAILED`` subcarrier adds 0. Sigma_l is at most 3,240 x 2^16 and fits 28 bits unsigned. The averaged gain is the mean rounded half up:
+
+``mu_bar16_l = floor((Sigma_l + 6 N) / (12 N))``, from 0 to 2^16
+
+The hardware multiplies by a reciprocal constant of each of the 53 lengths, chosen so that the product gives this quotient exactly for every sum below 2^28.
+
+SINR and LLR scale
+~~~~~~~~~~~~~~~~~~
+
+The averaged noise fraction ``nu_bar = 2^16 - mu_bar16`` goes through the rules of ``Gain and SINR`` as the product ``p = nu_bar`` with exponent ``te + xe = -16``, on a subcarrier that is not ``FAILED`` and with b2 = 0. Written out:
+
+- mu16 is mu_bar16 unchanged.
+- ``q = nbits(nu_bar)``, pn is nu_bar normalized to 18 bits as there, ``g = recip(pn)`` and ``ge = -1 - q``.
+- When nu_bar = 0, g = 2^17 and ge = 32.
+- ``rho_bar = usat(rnd(g, -ge - 4) - 16, 20)`` in unsigned Q16.4.
+- cm and csh follow ``Per-layer scale`` with this g and ge, the layer's modulation and ``LLR_SCALE``.
+
+For example mu_bar16 = 2^15 gives rho_bar = 16, an SINR of 1.
+
+Transform and demapping
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The input of row (l, t) is ``x_k``, the value that scratch holds for layer l at (t, k), for k = 0 to M-1. That is the equalized symbol of the RE, or zero where the RE is erased. The row is transformed as in ``Transform-precoding IDFT``, and every output y_n is demapped as in ``LLR demapper`` with x = y_n, mu16 = mu_bar16 and the layer's cm and csh. The LLRs of y_n are those of time index n.
+
+Erasure
+~~~~~~~
+
+Row (l, t) is erased when layer l is erased at (t, k) for at least one subcarrier k of the allocation, that is when k has ``clip_channel`` or ``FAILED``, when layer l is a zero column at k, or when k has ``clip_sample`` for symbol t. Every LLR of an erased row is zero. A ``LOADED`` or ``PROMOTED`` subcarrier erases nothing.
+
 Precoder export
 ---------------
 
