@@ -30,7 +30,8 @@ bind kt_skid kt_order_chk #(
 );
 
 bind kt_rd_arb kt_rd_arb_chk #(
-    .DataW(kt_pkg::KtChnDataW)
+    .DataW        ($bits(merged.rsp_data)),
+    .FirstPriority(FirstPriority)
 ) u_rd_arb_chk (
     .clk             (clk),
     .rst_n           (rst_n),

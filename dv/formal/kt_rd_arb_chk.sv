@@ -2,6 +2,7 @@
 module kt_rd_arb_chk #(
     parameter int DataW = 512,
     parameter int StallMax = 3,  // longest run of ready withheld that the wait bound allows for
+    parameter bit FirstPriority = 1'b0,  // the second requester waits as long as the first asks
     localparam int PayloadW = kt_pkg::KtAddrW + kt_pkg::KtBeatsW + $bits(kt_pkg::kt_rd_route_t),
     localparam int RspW = DataW + $bits(kt_pkg::kt_rd_route_t)
 ) (
@@ -113,13 +114,13 @@ module kt_rd_arb_chk #(
   assert property (first_passed <= 2'd1);
 
   a_second_passed_once :
-  assert property (second_passed <= 2'd1);
+  assert property (FirstPriority || second_passed <= 2'd1);
 
   a_first_wait_bound :
   assert property (first_stall_long || first_wait <= WaitMax);
 
   a_second_wait_bound :
-  assert property (second_stall_long || second_wait <= WaitMax);
+  assert property (FirstPriority || second_stall_long || second_wait <= WaitMax);
 
   // RESPONSES
   a_first_rsp :

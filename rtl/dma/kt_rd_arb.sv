@@ -1,5 +1,7 @@
 // Two-to-one read request arbiter that alternates between waiting requesters and shares the responses.
-module kt_rd_arb (
+module kt_rd_arb #(
+    parameter bit FirstPriority = 1'b0  // serve a waiting first requester ahead of the second
+) (
     input logic            clk,
     input logic            rst_n,
           kt_rd_if.manager first,
@@ -19,7 +21,7 @@ module kt_rd_arb (
     if (held) begin
       pick_second = held_second;
     end else begin
-      pick_second = second.req_valid && (!first.req_valid || prefer_second);
+      pick_second = second.req_valid && (!first.req_valid || (prefer_second && !FirstPriority));
     end
   end
 
