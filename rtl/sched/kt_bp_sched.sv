@@ -6,7 +6,8 @@ module kt_bp_sched
     parameter int Slots       = 64,
     parameter int WindowWords = 1856,  // 64 slots of 8 layers or 32 of 16
     parameter int Entries     = 16,    // inverse store
-    parameter int StepRows    = 32     // step result buffer
+    parameter int StepRows    = 32,    // step result buffer
+    parameter bit HasIdft     = 1'b0
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -17,6 +18,7 @@ module kt_bp_sched
            kt_step_if.src              step_req,
            kt_mat_if.dst               step_rsp,
            kt_mat_if.src               sme,
+           kt_hold_if.sched            pass_hold,
     output logic          [KtTags-1:0] busy_tag
 );
 
@@ -449,9 +451,41 @@ module kt_bp_sched
   logic sme_fifo_push;
   logic sme_fifo_ready;
 
+  // TRANSFORM PASS HOLD
+  // Once a job with DFT-s-OFDM layers has started into the SME, no subcarrier of
+  // another job follows until its transform pass is done or the job is aborted.
+  // Slots of the job itself stay free to go, and so do dropped slots.
+  logic pass_wait;
+  logic [KtTagW-1:0] pass_wait_tag;
+  logic pass_block;
+  logic feed_start;
+  logic feed_dfts;
+
+  function automatic logic has_dfts(logic [KtMaxLayers-1:0] dfts, logic [4:0] layers);
+    return (dfts & ~({KtMaxLayers{1'b1}} << layers)) != '0;
+  endfunction
+
+  assign pass_block = HasIdft && pass_wait && slot_tag[feed_slot] != pass_wait_tag && !feed_drop;
+  assign feed_start = !feed_busy && feed_candidate && !feed_drop;
+  assign feed_dfts = HasIdft &&
+      has_dfts(ctx.ctx[slot_tag[feed_slot]].dfts, ctx.ctx[slot_tag[feed_slot]].layers);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_wait <= 1'b0;
+      pass_wait_tag <= '0;
+    end else if (feed_start && (!pass_wait || slot_tag[feed_slot] != pass_wait_tag)) begin
+      pass_wait <= feed_dfts;
+      pass_wait_tag <= slot_tag[feed_slot];
+    end else if (pass_wait && ((pass_hold.done_valid && pass_hold.done_tag == pass_wait_tag) ||
+                               ctx.abort[pass_wait_tag])) begin
+      pass_wait <= 1'b0;
+    end
+  end
+
   assign feed_candidate = slot_valid[feed_slot] && slot_complete[feed_slot] &&
       slot_decided[feed_slot] && slot_stepped[feed_slot] && !slot_owed[feed_slot] &&
-      (slot_x_ready[feed_slot] || feed_drop);
+      (slot_x_ready[feed_slot] || feed_drop) && !pass_block;
   assign feed_drop = slot_drop[feed_slot] || ctx.abort[slot_tag[feed_slot]];
 
   kt_sched_feed #(

@@ -76,6 +76,11 @@ module kt_bp_sched_chk
     input logic               step_fifo_ready,
     input logic               sme_fifo_push,
     input logic               sme_fifo_ready,
+    input logic               pass_wait,
+    input logic [ KtTagW-1:0] pass_wait_tag,
+    input logic               pass_block,
+    input logic               feed_start,
+    input logic [ KtTagW-1:0] feed_tag,
     input logic [ KtTags-1:0] busy_tag
 );
 
@@ -183,6 +188,16 @@ module kt_bp_sched_chk
 
   c_sme_stalled :
   cover property (sme_valid && !sme_ready);
+
+  // TRANSFORM PASS HOLD
+  a_hold_keeps_job :
+  assert property (feed_start && pass_wait |-> feed_tag == pass_wait_tag);
+
+  a_hold_blocks_only_others :
+  assert property (pass_block |-> pass_wait && feed_tag != pass_wait_tag);
+
+  c_hold_blocks :
+  cover property (pass_block);
 
   c_promotion :
   cover property (step_fail);

@@ -70,6 +70,11 @@ bind kt_bp_sched kt_bp_sched_chk #(
     .step_fifo_ready (step_fifo_ready),
     .sme_fifo_push   (sme_fifo_push),
     .sme_fifo_ready  (sme_fifo_ready),
+    .pass_wait       (pass_wait),
+    .pass_wait_tag   (pass_wait_tag),
+    .pass_block      (pass_block),
+    .feed_start      (feed_start),
+    .feed_tag        (slot_tag[feed_slot]),
     .busy_tag        (busy_tag)
 );
 

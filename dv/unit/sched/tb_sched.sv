@@ -30,19 +30,24 @@ module tb_sched;
   kt_step_if step_req ();
   kt_mat_if #(.InfoT(kt_step_rsp_t)) step_rsp ();
   kt_mat_if #(.InfoT(kt_eq_info_t)) sme ();
+  kt_hold_if pass_hold ();
   logic [KtTags-1:0] busy_tag;
 
+  assign pass_hold.done_valid = 1'b0;
+  assign pass_hold.done_tag = '0;
+
   kt_bp_sched u_dut (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .ctx     (ctx.user),
-      .gram    (gram.dst),
-      .chol_req(chol_req.src),
-      .chol_rsp(chol_rsp.dst),
-      .step_req(step_req.src),
-      .step_rsp(step_rsp.dst),
-      .sme     (sme.src),
-      .busy_tag(busy_tag)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctx      (ctx.user),
+      .gram     (gram.dst),
+      .chol_req (chol_req.src),
+      .chol_rsp (chol_rsp.dst),
+      .step_req (step_req.src),
+      .step_rsp (step_rsp.dst),
+      .sme      (sme.src),
+      .pass_hold(pass_hold.sched),
+      .busy_tag (busy_tag)
   );
 
   // JOBS
