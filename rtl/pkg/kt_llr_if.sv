@@ -13,4 +13,5 @@ interface kt_llr_if;
 
   modport src(output valid, tag, sc, symbol, job_last, transform, lane, input ready);
   modport dst(input valid, tag, sc, symbol, job_last, transform, lane, output ready);
+  modport mon(input valid, ready, tag, sc, symbol, job_last, transform, lane);
 endinterface
