@@ -12,6 +12,7 @@ rtl/pkg/kt_re_if.sv
 rtl/pkg/kt_llr_if.sv
 rtl/pkg/kt_idft_if.sv
 rtl/pkg/kt_dfts_if.sv
+rtl/pkg/kt_hold_if.sv
 rtl/pkg/kt_prec_if.sv
 rtl/pkg/kt_stat_if.sv
 rtl/pkg/kt_done_if.sv
@@ -28,4 +29,6 @@ rtl/jobq/kt_job_queue.sv
 -f rtl/sme/kt_sme.f
 -f rtl/demap/kt_demap.f
 -f rtl/pack/kt_pack.f
+-f rtl/idft/kt_idft.f
+-f rtl/idft/kt_dfts.f
 rtl/top/kt_mud.sv

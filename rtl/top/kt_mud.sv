@@ -91,6 +91,8 @@ module kt_mud
   kt_rd_if #(.DataW(KtChnDataW)) rd_desc ();
   kt_rd_if #(.DataW(KtChnDataW)) rd_chn_tile ();
   kt_rd_if #(.DataW(KtChnDataW)) rd_chn ();
+  kt_rd_if #(.DataW(KtSmpDataW)) rd_smp_tile ();
+  kt_rd_if #(.DataW(KtSmpDataW)) rd_scratch ();
   kt_rd_if #(.DataW(KtSmpDataW)) rd_smp ();
   kt_wr_if wr_link ();
   kt_tile_if tile_link ();
@@ -101,9 +103,13 @@ module kt_mud
   kt_step_if step_req ();
   kt_mat_if #(.InfoT(kt_step_rsp_t)) step_rsp ();
   kt_mat_if #(.InfoT(kt_eq_info_t)) sme_link ();
+  kt_re_if re_sme ();
+  kt_re_if re_pass ();
   kt_re_if re_link ();
   kt_llr_if llr_link ();
   kt_stat_if stat_link ();
+  kt_dfts_if dfts_link ();
+  kt_hold_if hold_link ();
 
   // tokens held per job tag, by unit
   logic [KtTags-1:0] busy_fetch;
@@ -114,10 +120,11 @@ module kt_mud
   logic [KtTags-1:0] busy_sched;
   logic [KtTags-1:0] busy_sme;
   logic [KtTags-1:0] busy_demap;
+  logic [KtTags-1:0] busy_pass;
   logic [KtTags-1:0] pipe_busy;
 
   assign pipe_busy = busy_fetch | busy_chn | busy_smp | busy_ingress | busy_gram | busy_sched | busy_sme |
-      busy_demap;
+      busy_demap | busy_pass;
 
   // REGISTERS AND JOB QUEUE
   kt_regs #(
@@ -167,7 +174,7 @@ module kt_mud
       .job     (fetch_job.dst),
       .tile    (tile_link.src),
       .chn_rd  (rd_chn_tile.requester),
-      .smp_rd  (rd_smp.requester),
+      .smp_rd  (rd_smp_tile.requester),
       .busy_tag(busy_fetch)
   );
 
@@ -266,7 +273,7 @@ module kt_mud
       .ctx     (ctx_link.user),
       .tile    (tile_link.dst),
       .chn_rsp (rd_chn_tile.sink),
-      .smp_rsp (rd_smp.sink),
+      .smp_rsp (rd_smp_tile.sink),
       .sc      (sc_link.src),
       .err     (err_ingress.src),
       .busy_tag(busy_ingress)
@@ -284,17 +291,20 @@ module kt_mud
   );
 
   // SCHEDULER, CHOLESKY AND SMALL-MATRIX ENGINES
-  kt_bp_sched u_bp_sched (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .ctx     (ctx_link.user),
-      .gram    (gram_link.dst),
-      .chol_req(chol_req.src),
-      .chol_rsp(chol_rsp.dst),
-      .step_req(step_req.src),
-      .step_rsp(step_rsp.dst),
-      .sme     (sme_link.src),
-      .busy_tag(busy_sched)
+  kt_bp_sched #(
+      .HasIdft(KT_HAS_IDFT)
+  ) u_bp_sched (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctx      (ctx_link.user),
+      .gram     (gram_link.dst),
+      .chol_req (chol_req.src),
+      .chol_rsp (chol_rsp.dst),
+      .step_req (step_req.src),
+      .step_rsp (step_rsp.dst),
+      .sme      (sme_link.src),
+      .pass_hold(hold_link.sched),
+      .busy_tag (busy_sched)
   );
 
   kt_sme_step u_sme_step (
@@ -317,10 +327,70 @@ module kt_mud
       .rst_n   (rst_n),
       .ctx     (ctx_link.user),
       .mat     (sme_link.dst),
-      .re      (re_link.src),
+      .re      (re_sme.src),
       .stat    (stat_link.src),
       .busy_tag(busy_sme)
   );
+
+  // TRANSFORM PASS
+  if (KT_HAS_IDFT) begin : g_idft
+    kt_dfts_pass u_dfts_pass (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .ctx     (ctx_link.user),
+        .tap     (re_sme.mon),
+        .llr_tap (llr_link.mon),
+        .link    (dfts_link.pass),
+        .rd      (rd_scratch.client),
+        .out     (re_pass.src),
+        .hold    (hold_link.pass),
+        .busy_tag(busy_pass)
+    );
+
+    kt_dfts_mux u_dfts_mux (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .pass (re_pass.dst),
+        .sme  (re_sme.dst),
+        .out  (re_link.src)
+    );
+
+    kt_rd_arb #(
+        .FirstPriority(1'b1)
+    ) u_smp_arb (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .first (rd_scratch.manager),
+        .second(rd_smp_tile.manager),
+        .merged(rd_smp.client)
+    );
+  end else begin : g_no_idft
+    assign busy_pass = '0;
+    assign hold_link.done_valid = 1'b0;
+    assign hold_link.done_tag = '0;
+    assign dfts_link.sinr_valid = 1'b0;
+    assign dfts_link.sinr_tag = '0;
+    assign dfts_link.sinr_layer = '0;
+    assign dfts_link.sinr_rho = '0;
+
+    assign re_link.valid = re_sme.valid;
+    assign re_link.tag = re_sme.tag;
+    assign re_link.sc = re_sme.sc;
+    assign re_link.symbol = re_sme.symbol;
+    assign re_link.job_last = re_sme.job_last;
+    assign re_link.transform = re_sme.transform;
+    assign re_link.lane = re_sme.lane;
+    assign re_sme.ready = re_link.ready;
+
+    assign rd_smp.req_valid = rd_smp_tile.req_valid;
+    assign rd_smp.req_addr = rd_smp_tile.req_addr;
+    assign rd_smp.req_beats = rd_smp_tile.req_beats;
+    assign rd_smp.req_route = rd_smp_tile.req_route;
+    assign rd_smp_tile.req_ready = rd_smp.req_ready;
+    assign rd_smp_tile.rsp_valid = rd_smp.rsp_valid;
+    assign rd_smp_tile.rsp_data = rd_smp.rsp_data;
+    assign rd_smp_tile.rsp_route = rd_smp.rsp_route;
+  end
 
   // DEMAPPER AND PACKER
   kt_demap u_demap (
@@ -343,6 +413,14 @@ module kt_mud
       .done     (done_link.src),
       .pipe_busy(pipe_busy)
   );
+
+  // The packer drives the fence once its scratch writes are in.
+  assign dfts_link.fence_valid = 1'b0;
+  assign dfts_link.fence_tag = '0;
+
+  logic unused_dfts_link;
+  assign unused_dfts_link = ^{dfts_link.fence_valid, dfts_link.fence_tag, dfts_link.sinr_valid,
+      dfts_link.sinr_tag, dfts_link.sinr_layer, dfts_link.sinr_rho};
 
   // apb_pprot is part of the APB4 port set and carries no meaning here
   logic unused_pprot;
