@@ -8,6 +8,7 @@
 -f rtl/demap/kt_demap_chk.f
 -f rtl/pack/kt_pack_chk.f
 -f rtl/idft/kt_idft_chk.f
+-f rtl/idft/kt_dfts_chk.f
 rtl/regs/kt_regs_chk.sv
 rtl/regs/kt_regs_binds.sv
 rtl/jobq/kt_job_queue_chk.sv
