@@ -32,6 +32,7 @@ module kt_dfts_read
   localparam int RowBytesW = 14;  // 48 N
   localparam int LayerBytesW = 18;  // 576 N
   localparam int LengthW = 12;  // M = 12 N
+  localparam int RowSpanW = RowBytesW + 1;
   localparam int RowBeatsW = 8;
   localparam int FreeW = $clog2(Slots + 1);
   localparam int FeedDepth = 4;
@@ -99,11 +100,11 @@ module kt_dfts_read
   logic row_push;
   logic row_push_ready;
   row_t row_in;
-  logic [BeatShift:0] row_offset;
+  logic [RowSpanW-1:0] row_span;  // bytes from the first beat's start to the row's end
 
   assign layers_from = layers >> req_layer;
   assign to_wrap = RowBeatsW'(Slots) - RowBeatsW'(wr_slot);
-  assign row_offset = {1'b0, row_addr[BeatShift-1:0]};
+  assign row_span = RowSpanW'(row_addr[BeatShift-1:0]) + RowSpanW'(row_bytes);
 
   always_comb begin
     chunk = beats_left;
@@ -195,8 +196,7 @@ module kt_dfts_read
         end
         KT_REQ_ROW: begin
           chunk_addr <= {row_addr[KtAddrW-1:BeatShift], BeatShift'(0)};
-          beats_left <= RowBeatsW'((row_offset + (BeatShift + 1)'(row_bytes) + (BeatShift + 1)'(
-              BeatBytes - 1)) >> BeatShift);
+          beats_left <= RowBeatsW'((row_span + RowSpanW'(BeatBytes - 1)) >> BeatShift);
           req_row_last <= row_in.last;
         end
         KT_REQ_ISSUE: begin
@@ -360,7 +360,7 @@ module kt_dfts_read
   end
 
   always_ff @(posedge clk) begin
-    if (row_pop) begin
+    if (row_pop && !abort) begin
       point <= '0;
       word <= row_head.word;
     end else if (read_en) begin
