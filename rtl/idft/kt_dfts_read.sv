@@ -10,7 +10,7 @@ module kt_dfts_read
     input  logic                        rst_n,
     input  logic                        start,
     input  logic        [   KtTagW-1:0] start_tag,
-    input  logic        [  KtAddrW-1:0] start_base,  // SCRATCH_ADDR
+    input  logic        [  KtAddrW-1:0] start_base,  // SCRATCH_ADDR, bits 5:0 ignored
     input  logic        [    KtRbW-1:0] start_rb_count,
     input  logic        [KtMaxLayers-1:0] start_layers,  // DFT-s-OFDM layers below U
     input  logic                        abort,  // the running pass is aborted
@@ -183,7 +183,7 @@ module kt_dfts_read
     if (start) begin
       req_layer <= '0;
       req_symbol <= '0;
-      layer_addr <= {start_base[KtAddrW-1:2], 2'b00};
+      layer_addr <= {start_base[KtAddrW-1:6], 6'd0};
     end else begin
       unique case (req_state)
         KT_REQ_SEEK: begin
@@ -408,7 +408,7 @@ module kt_dfts_read
       !row_head_valid && !rd_active && !v1 && feed_count == '0);
 
   logic unused_rd;
-  assign unused_rd = ^{feed_push_ready, row_count, start_base[1:0], rd.rsp_route.tile, rd.rsp_route.row,
+  assign unused_rd = ^{feed_push_ready, row_count, start_base[5:0], rd.rsp_route.tile, rd.rsp_route.row,
       rd.rsp_route.beat[5:SlotW]};
 
 endmodule

@@ -155,7 +155,7 @@ module tb_dfts_pass;
       160, 162, 180, 192, 200, 216, 225, 240, 243, 250, 256, 270};
 
   function automatic longint point_addr(int layer, int symbol, int k);
-    return job.base + 576 * job.rb_count * layer + 4 * (12 * job.rb_count * symbol + k);
+    return (job.base & ~longint'(63)) + 576 * job.rb_count * layer + 4 * (12 * job.rb_count * symbol + k);
   endfunction
 
   function automatic logic [31:0] scratch_word(longint addr);
@@ -506,7 +506,7 @@ module tb_dfts_pass;
       j.dfts_field = 16'($urandom);
       j.dfts = j.dfts_field & ~(16'hffff << j.layers);
     end while (j.dfts == 0);
-    j.base = (longint'($urandom) << 6) + 4 * $urandom_range(0, 31);
+    j.base = (longint'($urandom) << 6) + $urandom_range(0, 127);
     for (int l = 0; l < KtMaxLayers; l++) j.modulation[l] = $urandom_range(0, 3);
     j.llr_scale = $urandom_range(1, 65535);
     j.abort_mid = abort_mid;
