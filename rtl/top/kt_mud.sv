@@ -103,9 +103,9 @@ module kt_mud
   kt_step_if step_req ();
   kt_mat_if #(.InfoT(kt_step_rsp_t)) step_rsp ();
   kt_mat_if #(.InfoT(kt_eq_info_t)) sme_link ();
-  kt_re_if re_sme ();
-  kt_re_if re_pass ();
   kt_re_if re_link ();
+  kt_re_if re_pass ();
+  kt_re_if demap_in_link ();
   kt_llr_if llr_link ();
   kt_stat_if stat_link ();
   kt_dfts_if dfts_link ();
@@ -327,7 +327,7 @@ module kt_mud
       .rst_n   (rst_n),
       .ctx     (ctx_link.user),
       .mat     (sme_link.dst),
-      .re      (re_sme.src),
+      .re      (re_link.src),
       .stat    (stat_link.src),
       .busy_tag(busy_sme)
   );
@@ -338,7 +338,7 @@ module kt_mud
         .clk     (clk),
         .rst_n   (rst_n),
         .ctx     (ctx_link.user),
-        .tap     (re_sme.mon),
+        .tap     (re_link.mon),
         .llr_tap (llr_link.mon),
         .link    (dfts_link.pass),
         .rd      (rd_scratch.client),
@@ -351,8 +351,8 @@ module kt_mud
         .clk  (clk),
         .rst_n(rst_n),
         .pass (re_pass.dst),
-        .sme  (re_sme.dst),
-        .out  (re_link.src)
+        .sme  (re_link.dst),
+        .out  (demap_in_link.src)
     );
 
     kt_rd_arb #(
@@ -373,14 +373,14 @@ module kt_mud
     assign dfts_link.sinr_layer = '0;
     assign dfts_link.sinr_rho = '0;
 
-    assign re_link.valid = re_sme.valid;
-    assign re_link.tag = re_sme.tag;
-    assign re_link.sc = re_sme.sc;
-    assign re_link.symbol = re_sme.symbol;
-    assign re_link.job_last = re_sme.job_last;
-    assign re_link.transform = re_sme.transform;
-    assign re_link.lane = re_sme.lane;
-    assign re_sme.ready = re_link.ready;
+    assign demap_in_link.valid = re_link.valid;
+    assign demap_in_link.tag = re_link.tag;
+    assign demap_in_link.sc = re_link.sc;
+    assign demap_in_link.symbol = re_link.symbol;
+    assign demap_in_link.job_last = re_link.job_last;
+    assign demap_in_link.transform = re_link.transform;
+    assign demap_in_link.lane = re_link.lane;
+    assign re_link.ready = demap_in_link.ready;
 
     assign rd_smp.req_valid = rd_smp_tile.req_valid;
     assign rd_smp.req_addr = rd_smp_tile.req_addr;
@@ -397,7 +397,7 @@ module kt_mud
       .clk     (clk),
       .rst_n   (rst_n),
       .ctx     (ctx_link.user),
-      .re      (re_link.dst),
+      .re      (demap_in_link.dst),
       .llr     (llr_link.src),
       .busy_tag(busy_demap)
   );
