@@ -15,8 +15,12 @@ The block is a chain of units joined by SystemVerilog interfaces with modports. 
                                            | ^
                                  mat, step | | step results
                                            v |
-                                        kt_sme --re--> kt_demap --llr--> kt_pack --> kt_dma_wr --> wr AXI
-                                           '-------------stat---------------^
+                                        kt_sme --re--> kt_dfts_mux --> kt_demap --llr--> kt_pack --> kt_dma_wr --> wr AXI
+                                           |  (tap)     ^ transform beats          |  fence
+                                           |            |                          v
+                                           +-----> kt_dfts_pass + kt_idft <--------'
+                                           |   scratch reads on the sample port, first at its arbiter
+                                           '-------------stat----------------------> kt_pack
 
 Units
 -----
@@ -33,7 +37,7 @@ Units
    * - ``kt_tile_fetch``
      - per RB, announces the tile to ingress, then one channel read per layer and one sample read per data symbol
    * - ``kt_rd_arb``
-     - shares the channel port between descriptor fetch and channel tiles, alternating
+     - shares the channel port between descriptor fetch and channel tiles, alternating, and the sample port between the transform pass and sample tiles, with the pass first
    * - ``kt_dma_rd``
      - AXI4 read manager, 16 bursts outstanding, 4 KB splitting, error, timeout and abort handling
    * - ``kt_dma_wr``
@@ -55,7 +59,11 @@ Units
    * - ``kt_pack``
      - LLR gather and write, fault map, status record, write ordering
    * - ``kt_idft``
-     - transform-precoding IDFT of one (layer, symbol) row, every NR DFT-s-OFDM length up to 3,240 points. Built and unit-tested, not yet instantiated in ``kt_mud``
+     - transform-precoding IDFT of one (layer, symbol) row, every NR DFT-s-OFDM length up to 3,240 points
+   * - ``kt_dfts_pass``
+     - transform pass of a job's DFT-s-OFDM layers: averaged gain and SINR, scratch row reads, ``kt_idft`` and transform beats
+   * - ``kt_dfts_mux``
+     - demapper input, transform beats ahead of SME beats, one whole beat at a time
    * - ``kt_precoder``
      - precoder export: ``conj(H A^-1)`` of subcarrier 6 of every RB as a block of 64-byte lines. Built and unit-tested, not yet instantiated in ``kt_mud``
 
@@ -107,8 +115,14 @@ All links are valid/ready handshakes unless stated otherwise, and every unit tha
      - scheduler, small-matrix engine
      - per subcarrier in subcarrier order, U rows of X then 12 rows of Y, with the complete equalization information (``promoted`` and the step error b2 included)
    * - ``kt_re_if``
-     - small-matrix engine, demapper
-     - four layer-REs per beat: per subcarrier, per symbol, layers 4g to 4g+3. ``job_last`` marks the job's final beat
+     - small-matrix engine or transform pass, demapper (through ``kt_dfts_mux``)
+     - four layer-REs per beat: per subcarrier, per symbol, layers 4g to 4g+3. ``job_last`` marks the job's final beat. Transform beats have ``transform`` set and carry four time points of one layer and symbol
+   * - ``kt_dfts_if``
+     - packer and transform pass
+     - the fence pulse per DFT-s-OFDM job to the pass, and one averaged SINR pulse per DFT-s-OFDM layer back to the packer
+   * - ``kt_hold_if``
+     - transform pass, scheduler
+     - one pulse per job when the pass's last LLR has entered the packer
    * - ``kt_llr_if``
      - demapper, packer
      - LLRs in the order of ``kt_re_if``
@@ -263,7 +277,7 @@ Two gather banks of four lane RAMs (1,152 x 64 bits each, 36 KB per bank) hold o
 Transform-precoding IDFT
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``kt_idft`` takes the M = 12 N_RB equalized symbols of one (layer, symbol) row, frequency first, and returns the unitary IDFT in time order, computed as ``doc/arithmetic.rst`` specifies. It is built and unit-tested on its own. The scratch path, the transform pass and the averaged SINR that connect it to the top level are not built yet.
+``kt_idft`` takes the M = 12 N_RB equalized symbols of one (layer, symbol) row, frequency first, and returns the unitary IDFT in time order, computed as ``doc/arithmetic.rst`` specifies. It runs inside ``kt_dfts_pass``.
 
 .. list-table::
    :header-rows: 1
@@ -364,6 +378,76 @@ Synthesis of the unit on its own at the slow ASAP7 corner (``make synth TOP=kt_i
 The test draws its inputs and bit-true expected outputs with ``dv/unit/idft/idft_cases.py`` into the build folder at test time. The bit-true model ``dv/unit/idft/idft_model.py`` is written from ``doc/arithmetic.rst``. Each of the 53 lengths runs once with Gaussian, noisy 16QAM, full-scale random, constant, impulse or zero input, followed by random lengths with 30% of the input and output cycles stalled.
 
 The IDFT of the C++ model in ``dv/model`` is written separately from the same text. Through ``dv/unit/idft/idft_compare.cpp`` the test requires it to match the Python model on every drawn transform and the design on every output of both builds. The same program writes cases of its own, with expected outputs from the C++ model, in which every length gathers into one output, once below saturation (a single point at 30,000) and twice far above it (full-scale corners in phase, and a full-scale constant). A third simulation runs them.
+
+Transform pass
+~~~~~~~~~~~~~~
+
+``kt_dfts_pass`` turns the scratch rows of a job's DFT-s-OFDM layers into transform beats for the demapper. It listens to the SME link while the job retires, waits for the packer's fence, and then reads, transforms and sends one (layer, symbol) row after another. A job has DFT-s-OFDM layers when ``ctx.dfts`` has a bit set below U. The unit is built when ``KT_HAS_IDFT`` is set, together with ``kt_dfts_mux`` and the sample-port arbiter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - clock and synchronous active-low reset
+   * - ``ctx`` (``kt_ctx_if.user``)
+     - in
+     - context table and abort flags
+   * - ``tap`` (``kt_re_if.mon``)
+     - in
+     - the SME's beats, taken on ``valid`` and ``ready``
+   * - ``llr_tap`` (``kt_llr_if.mon``)
+     - in
+     - the demapper's beats, for the pass's last LLR
+   * - ``link`` (``kt_dfts_if.pass``)
+     - in, out
+     - fence from the packer, averaged SINR to the packer
+   * - ``rd`` (``kt_rd_if.client``)
+     - out, in
+     - scratch reads with route ``KT_DST_SCRATCH``, and their responses
+   * - ``out`` (``kt_re_if.src``)
+     - out
+     - transform beats towards ``kt_dfts_mux``
+   * - ``hold`` (``kt_hold_if.pass``)
+     - out
+     - done pulse to the scheduler
+   * - ``busy_tag``
+     - out
+     - one bit per tag while the pass holds anything of that job
+
+The pass works in four parts:
+
+- The collector registers every SME beat of a job with DFT-s-OFDM layers. It adds mu16 of symbol 0 into one 28-bit sum per layer and ORs each lane's erase flag into a 16 x 12 map of (layer, symbol). The scheduler hold keeps other jobs off the link until the pass is done, so one set of sums serves.
+- On the fence, the averaged gain of each DFT-s-OFDM layer is formed, one layer per cycle. The sum plus 6 N is multiplied by the length's reciprocal constant from ``kt_dfts_tables_pkg`` (written by ``rtl/idft/gen_dfts_tables.py``, which also checks that every quotient is exact), and an instance of the SME's ``kt_sme_gain`` turns nu_bar into mu_bar16, cm, csh and rho_bar. Each layer's rho_bar leaves as one SINR pulse about 20 cycles after the fence.
+- ``kt_dfts_read`` walks the rows (layers ascending, symbols ascending) and requests up to 16 beats at a time into a read buffer of 32 beats of 128 bytes. A request reserves its slots when it is issued, and its route's beat field names the first slot, so responses land in any order without a ready. A row may start at any 16-byte offset of a beat, so the reader takes one 32-bit point per cycle out of the beat that holds it. A slot is freed as soon as its last point has been read.
+- Four IDFT outputs make one transform beat. The beat takes mu_bar16, cm and csh of its layer and the erase flag of its (layer, symbol), and waits until every SINR pulse of the job has left.
+
+The pass is done when its last beat (``job_last`` with ``transform`` set) passes the demapper's output. The scheduler then starts subcarriers of other jobs again. It stops doing so once it has started a subcarrier of a job with DFT-s-OFDM layers, and it waits for the done pulse or the job's abort.
+
+When the job is aborted during its pass, no further read is issued and the row that has started into the IDFT is finished with whatever the buffer holds, because the IDFT needs every point of a row. Rows and beats of the aborted job are then dropped at the output, and ``busy_tag`` stays high until none of them is left, so the job's status and the reuse of its tag wait for the drain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Size
+   * - read buffer (``kt_ram_1r1w``)
+     - 32 x 1,024 bits, 32 kbit
+   * - rows requested and not yet read
+     - 32 rows, flops
+   * - rows inside the IDFT
+     - 16 rows, flops
+   * - collector sums and erase map
+     - 16 x 28 and 16 x 12 bits, flops
+   * - per-layer mu_bar16, cm and csh
+     - 16 x 41 bits, flops
+
+A row streams into the IDFT at one point per cycle, and a change of row costs one cycle. The buffer holds 1,024 points, which covers 200 cycles of read latency with room for the tile reads that wait behind the pass on the sample port. ``make test-dfts_pass`` measures 1.000 points per cycle at N = 270 with the memory ready on 90% of cycles, and 0.86 at N = 1, where a row has 12 points.
+
+The unit test drives the pass alone. It feeds retirement beats, answers reads from a scratch image in random order after 20 to 200 cycles, and checks every IDFT input point against the image, every SINR pulse and every beat's mu_bar16, cm, csh and erase flag against a reference written from ``doc/arithmetic.rst``, and the beats' time points against the IDFT's outputs. Two of its jobs are aborted, one while rows are read and one after beats have left.
 
 Precoder export
 ~~~~~~~~~~~~~~~
