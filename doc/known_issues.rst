@@ -12,7 +12,7 @@ Failing tests
 Missing features
 ----------------
 
-- The transform-precoding IDFT ``kt_idft`` is built and unit-tested (``make test-idft``) but not wired to the top level. The scratch path, the transform pass and the averaged SINR are not built, so a DFT-s-OFDM layer still completes with ``UNSUPPORTED``, and ``KT_HAS_IDFT`` does not yet change the build.
+- The transform pass ``kt_dfts_pass`` runs ``kt_idft`` at the top level and is unit-tested (``make test-dfts_pass``), and ``KT_HAS_IDFT`` removes it with the input mux and the sample-port arbiter. The packer does not yet write scratch, send the fence or take transform beats, so the top ties the fence low, ``kt_regs`` and ``kt_job_queue`` keep ``HasIdft`` at 0, and a DFT-s-OFDM layer still completes with ``UNSUPPORTED``. No top-level test runs a transform pass.
 - The precoder export ``kt_precoder`` is built and unit-tested (``make test-precoder``) but not wired to the top level. H and the inverse of subcarrier 6 are not taken from ingress and the scheduler, and the packer does not write the blocks. A descriptor that asks for the export still completes with ``UNSUPPORTED``, and ``KT_HAS_PRECODER`` does not yet change the build.
 - Because the IDFT and the precoder export do not run at the top level, ``make coverage`` and ``make formal`` are make targets outside ``.ci/run``, which runs lint, elab, the mutants and the tests.
 
@@ -114,11 +114,14 @@ Weaknesses
   - A fill that writes each input point at the address that the drain has just read. The drain reads in output order, so the buffer order is permuted anew for every transform, and a change of length must restart that chain of permutations without a gap. A third buffer (350 kbit in all) avoids the chain, because fill and drain then use separate buffers.
   - Block-floating-point headroom gathered per pass instead of per stage buffer, and checkers rewritten for one shared engine.
 - The IDFT has 178 multipliers of up to 19 x 18 bits, 48 in each of the first three stages and 32 in the last. A stage has as many butterfly lanes as its largest radix (10, 10, 10 and 6), and a transform whose radix at that stage is smaller leaves the other lanes idle.
-- The IDFT is not in ``kt_mud.f``, so ``make elab`` and the full-design ``make synth`` do not cover it. ``make lint`` lints it on its own (``lint-idft``). Synthesized alone (``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``), its netlist before placement meets the 3,125 ps clock with 106.9 ps worst slack, and the synthesis estimate with wires, clock tree and buffers meets it with 144 ps. Hold has not been timed and the unit has not been laid out. The equivalence check of its synthesized netlist starts from reset, lets the RTL power up in any state and compares the RAM macros at their pins only.
+- The IDFT is in ``kt_mud.f`` inside the transform pass, and ``make elab`` passes with it. The full-design ``make synth`` has not been run with it. ``make lint`` also lints it on its own (``lint-idft``). Synthesized alone (``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``), its netlist before placement meets the 3,125 ps clock with 106.9 ps worst slack, and the synthesis estimate with wires, clock tree and buffers meets it with 144 ps. Hold has not been timed and the unit has not been laid out. The equivalence check of its synthesized netlist starts from reset, lets the RTL power up in any state and compares the RAM macros at their pins only.
 - The IDFT's timing rests on register copies that carry the ``keep`` attribute. A flow that ignores the attribute merges the copies into registers of high fanout, and the unit then misses the clock again. The copies cost about 3,100 registers and 2% of the unit's area.
 - The IDFT's slack is small against the spread of synthesis results, because the synthesis tool trades spare time for area across the whole unit. Widening the butterfly hold registers alone moved the worst slack of a path in the output buffer, which that change does not touch, from 143.0 to 96.5 ps (``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``).
 - Synthesis of the IDFT reports two nets that drive many register inputs, one of them 342 inputs of the lane root registers, and leaves their buffers to layout.
-- The IDFT relies on its source for a supported N_RB, a stable length over the transform and ``last`` on the M-th point. Only the checker's assertions catch a broken contract, and the unit does not recover from one.
+- The IDFT relies on its source for a supported N_RB, a stable length over the transform and ``last`` on the M-th point. Only the checker's assertions catch a broken contract, and the unit does not recover from one. The transform pass keeps the contract also when a job is aborted, by finishing the row in progress with whatever its buffer holds.
+- The transform pass costs one idle cycle per row, so a job with N = 1 streams 0.86 points per cycle into the IDFT (``make test-dfts_pass``). Rows are not aligned to the 128-byte beat, and a beat that holds the end of one row and the start of the next is read twice.
+- The transform pass keeps one set of sums and one erase map, and relies on the scheduler hold to keep every other job off the SME link until its pass is done. The checker asserts this (``a_collector_alone``), and the pass would restart its sums for a new job that broke it.
+- The unit test of the transform pass drives every symbol-0 beat of the allocation but only one in 16 of the other beats, which carry nothing but erase flags. It checks the IDFT outputs only as far as they reach the beats unchanged, because ``make test-idft`` holds the IDFT itself.
 - The IDFT error bound is held against ``numpy.fft`` on 96 transforms of one seed (``make test-idft``) and against a direct double-precision transform on seven kinds of input at every length (``make test-model_selftest``). The IDFT has no formal proof.
 - The inputs that ``idft_cases.py`` draws cannot tell a padding stage with g = 0 from one with g = 1, because the two differ only when the stage before leaves no headroom. Of the concentrated and saturating transforms that the C++ model adds to ``make test-idft``, one (M = 900) tells them apart.
 - The top-level testbench links the IDFT of the C++ model but does not call it, because the transform pass is not built.
