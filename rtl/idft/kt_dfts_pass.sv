@@ -22,6 +22,8 @@ module kt_dfts_pass
   localparam int QuotW = SumW - 2;
   localparam int RecipLowW = 14;
   localparam int RecipHighW = KtDftsRecipW - RecipLowW;
+  localparam int QuotLowW = 13;
+  localparam int QuotHighW = QuotW - QuotLowW;
   localparam int ProductW = QuotW + KtDftsRecipW;
   localparam int SixNW = 11;
   localparam int PendingW = $clog2(KtMaxLayers + 1);
@@ -185,20 +187,26 @@ module kt_dfts_pass
   logic v1;
   logic v2;
   logic v3;
+  logic v4;
   logic [KtLayerW-1:0] layer0;
   logic [KtLayerW-1:0] layer1;
   logic [KtLayerW-1:0] layer2;
   logic [KtLayerW-1:0] layer3;
+  logic [KtLayerW-1:0] layer4;
   logic [QuotW-1:0] quotient0;
-  logic [QuotW+RecipLowW-1:0] product_low1;
-  logic [QuotW+RecipHighW-1:0] product_high1;
-  logic [ProductW-1:0] product2;
-  logic [KtMuW-1:0] nu3;
+  logic [QuotLowW+RecipLowW-1:0] product_ll1;
+  logic [QuotLowW+RecipHighW-1:0] product_lh1;
+  logic [QuotHighW+RecipLowW-1:0] product_hl1;
+  logic [QuotHighW+RecipHighW-1:0] product_hh1;
+  logic [ProductW-1:0] partial_low2;
+  logic [ProductW-1:0] partial_high2;
+  logic [ProductW-1:0] product3;
+  logic [KtMuW-1:0] nu4;
   logic [SumW-1:0] rounded_sum;
 
   assign pass_mask = dfts_layers(ctx.ctx[pass_tag].dfts, ctx.ctx[pass_tag].layers);
   assign param_issue = active && !param_index[KtLayerW] && pass_mask[param_index[KtLayerW-1:0]];
-  assign param_modulation = kt_mod_e'(ctx.ctx[pass_tag].modulation[layer3]);
+  assign param_modulation = kt_mod_e'(ctx.ctx[pass_tag].modulation[layer4]);
   assign rounded_sum = sums[param_index[KtLayerW-1:0]] + SumW'(six_n);
 
   always_ff @(posedge clk) begin
@@ -215,6 +223,7 @@ module kt_dfts_pass
       v1 <= 1'b0;
       v2 <= 1'b0;
       v3 <= 1'b0;
+      v4 <= 1'b0;
     end else begin
       if (start) begin
         param_index <= '0;
@@ -225,21 +234,30 @@ module kt_dfts_pass
       v1 <= v0;
       v2 <= v1;
       v3 <= v2;
+      v4 <= v3;
     end
   end
 
   always_ff @(posedge clk) begin
     quotient0 <= rounded_sum[SumW-1:2];
     layer0 <= param_index[KtLayerW-1:0];
-    product_low1 <= (QuotW + RecipLowW)'(quotient0) *
-        (QuotW + RecipLowW)'(recip.multiplier[RecipLowW-1:0]);
-    product_high1 <= (QuotW + RecipHighW)'(quotient0) *
-        (QuotW + RecipHighW)'(recip.multiplier[KtDftsRecipW-1:RecipLowW]);
+    product_ll1 <= (QuotLowW + RecipLowW)'(quotient0[QuotLowW-1:0]) *
+        (QuotLowW + RecipLowW)'(recip.multiplier[RecipLowW-1:0]);
+    product_lh1 <= (QuotLowW + RecipHighW)'(quotient0[QuotLowW-1:0]) *
+        (QuotLowW + RecipHighW)'(recip.multiplier[KtDftsRecipW-1:RecipLowW]);
+    product_hl1 <= (QuotHighW + RecipLowW)'(quotient0[QuotW-1:QuotLowW]) *
+        (QuotHighW + RecipLowW)'(recip.multiplier[RecipLowW-1:0]);
+    product_hh1 <= (QuotHighW + RecipHighW)'(quotient0[QuotW-1:QuotLowW]) *
+        (QuotHighW + RecipHighW)'(recip.multiplier[KtDftsRecipW-1:RecipLowW]);
     layer1 <= layer0;
-    product2 <= (ProductW'(product_high1) << RecipLowW) + ProductW'(product_low1);
+    partial_low2 <= ProductW'(product_ll1) + (ProductW'(product_lh1) << RecipLowW);
+    partial_high2 <= (ProductW'(product_hl1) << QuotLowW) +
+        (ProductW'(product_hh1) << (QuotLowW + RecipLowW));
     layer2 <= layer1;
-    nu3 <= KtMuW'(1 << 16) - KtMuW'(product2 >> recip.shift);
+    product3 <= partial_low2 + partial_high2;
     layer3 <= layer2;
+    nu4 <= KtMuW'(1 << 16) - KtMuW'(product3 >> recip.shift);
+    layer4 <= layer3;
   end
 
   // SINR AND LLR SCALE
@@ -260,11 +278,11 @@ module kt_dfts_pass
   kt_sme_gain u_gain (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_valid     (v3),
+      .in_valid     (v4),
       .in_sel       (1'b0),
-      .in_layer     (layer3),
+      .in_layer     (layer4),
       .in_diag      (KtMantW'(1)),
-      .in_noise     (KtNoiseW'(nu3)),
+      .in_noise     (KtNoiseW'(nu4)),
       .in_noise_exp (-KtShiftW'(16)),
       .in_loaded    (1'b0),
       .in_failed    (1'b0),
