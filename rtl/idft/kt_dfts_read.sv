@@ -300,6 +300,8 @@ module kt_dfts_read
   );
 
   // POINT READER
+  // A slot is released one cycle after the reader leaves it, which keeps the
+  // slot count and the filled flags off the read enable's path.
   // An aborted row that has started into the IDFT is finished with whatever the
   // buffer holds, because the IDFT needs every point up to last. Its results
   // are dropped at the output.
@@ -308,6 +310,8 @@ module kt_dfts_read
   logic [WordW-1:0] word;
   logic point_last;
   logic leave_slot;
+  logic left;  // a slot was left in the previous cycle
+  logic [SlotW-1:0] left_slot;
   logic feed_credit;
   logic feed_push;
   logic feed_push_ready;
@@ -323,7 +327,7 @@ module kt_dfts_read
   assign read_en = rd_active && (filled[rd_slot] || abort) && feed_credit;
   assign leave_slot = read_en && (word == WordW'(WordsPerBeat - 1) || point_last);
   assign row_pop = row_head_valid && (abort || (!rd_active && row_ready));
-  assign released = FreeW'(leave_slot && !abort);
+  assign released = FreeW'(left && !abort);
 
   assign row_valid = row_head_valid && !rd_active && !abort;
   assign row_tag = tag;
@@ -337,8 +341,10 @@ module kt_dfts_read
       rd_slot <= '0;
       filled <= '0;
       v1 <= 1'b0;
+      left <= 1'b0;
     end else begin
       v1 <= read_en;
+      left <= leave_slot;
       if (start || flush_done) begin
         rd_slot <= '0;
         filled <= '0;
@@ -346,8 +352,10 @@ module kt_dfts_read
         if (rsp_write) begin
           filled[rsp_slot] <= 1'b1;
         end
+        if (left) begin
+          filled[left_slot] <= 1'b0;
+        end
         if (leave_slot) begin
-          filled[rd_slot] <= 1'b0;
           rd_slot <= rd_slot + 1'b1;
         end
       end
@@ -371,6 +379,7 @@ module kt_dfts_read
       word1 <= word;
       last1 <= point_last;
     end
+    left_slot <= rd_slot;
   end
 
   // WORD SELECT
