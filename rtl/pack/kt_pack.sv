@@ -2,17 +2,22 @@
 module kt_pack
   import kt_pkg::*;
   import kt_pack_pkg::*;
-(
+#(
+    parameter bit HasIdft     = 1'b1,
+    parameter bit HasPrecoder = 1'b1
+) (
     input logic clk,
     input logic rst_n,
 
-          kt_ctx_if.user               ctx,
-          kt_job_if.dst                job,
-          kt_llr_if.dst                llr,
-          kt_stat_if.dst               stat,
-          kt_wr_if.client              wr,
-          kt_done_if.src               done,
-    input logic           [KtTags-1:0] pipe_busy
+          kt_ctx_if.user                 ctx,
+          kt_job_if.dst                  job,
+          kt_llr_if.dst                  llr,
+          kt_stat_if.dst                 stat,
+          kt_prec_if.dst                 prec,
+          kt_dfts_if.packer              dfts,
+          kt_wr_if.client                wr,
+          kt_done_if.src                 done,
+    input logic             [KtTags-1:0] pipe_busy
 );
 
   localparam int Jobs = KtTags;
@@ -34,6 +39,15 @@ module kt_pack
     StWait,
     StDone
   } status_state_e;
+
+  // where the data beats of a request come from
+  typedef enum logic [2:0] {
+    SrcDrain,
+    SrcFault,
+    SrcStatus,
+    SrcPrec,
+    SrcPass
+  } source_e;
 
   // JOB RING
   // Every side of the packer walks the jobs in ring order with its own pointer.
@@ -88,19 +102,25 @@ module kt_pack
   assign cur_valid = (done_rd_q != job_wr_q);
 
   // GATHER FILL
-  logic                                          fill_half;
-  logic           [Lanes-1:0]                    fill_we;
-  logic           [Lanes-1:0][PackBankAddrW-1:0] fill_addr;
-  logic           [Lanes-1:0][    PackWordW-1:0] fill_data;
-  logic                                          group_push;
-  kt_pack_group_t                                group_new;
-  logic                                          group_valid;
-  kt_pack_group_t                                group_head;
-  logic                                          group_release;
-  logic           [      1:0]                    groups_held;
-  logic                                          group_push_ready;
+  logic                                              fill_half;
+  logic               [Lanes-1:0]                    fill_we;
+  logic               [Lanes-1:0][PackBankAddrW-1:0] fill_addr;
+  logic               [Lanes-1:0][    PackWordW-1:0] fill_data;
+  logic                                              group_push;
+  kt_pack_group_t                                    group_new;
+  logic                                              group_valid;
+  kt_pack_group_t                                    group_head;
+  logic                                              group_release;
+  logic               [      1:0]                    groups_held;
+  logic                                              group_push_ready;
 
-  kt_pack_fill u_fill (
+  logic                                              pass_in_valid;
+  logic                                              pass_in_ready;
+  kt_pack_pass_beat_t                                pass_in_beat;
+
+  kt_pack_fill #(
+      .HasIdft(HasIdft)
+  ) u_fill (
       .clk        (clk),
       .rst_n      (rst_n),
       .ctx        (ctx),
@@ -115,7 +135,10 @@ module kt_pack
       .bank_data  (fill_data),
       .groups_held(groups_held),
       .group_valid(group_push),
-      .group      (group_new)
+      .group      (group_new),
+      .pass_valid (pass_in_valid),
+      .pass_ready (pass_in_ready),
+      .pass_beat  (pass_in_beat)
   );
 
   kt_fifo #(
@@ -168,6 +191,7 @@ module kt_pack
   logic [      KtTagW-1:0] run_tag;
   logic [     KtAddrW-1:0] run_addr;
   logic [    KtBeatsW-1:0] run_beats;
+  logic                    run_scratch;
   logic                    run_take;
   logic                    llr_data_valid;
   logic [   KtWrDataW-1:0] llr_data;
@@ -175,7 +199,9 @@ module kt_pack
   logic                    llr_last;
   logic                    llr_pop;
 
-  kt_pack_drain u_drain (
+  kt_pack_drain #(
+      .HasIdft(HasIdft)
+  ) u_drain (
       .clk          (clk),
       .rst_n        (rst_n),
       .ctx          (ctx),
@@ -190,6 +216,7 @@ module kt_pack
       .run_tag      (run_tag),
       .run_addr     (run_addr),
       .run_beats    (run_beats),
+      .run_scratch  (run_scratch),
       .run_take     (run_take),
       .data_valid   (llr_data_valid),
       .data         (llr_data),
@@ -213,9 +240,13 @@ module kt_pack
   logic [               15:0]       snap_failed;
   logic [               15:0]       snap_promoted;
   logic [    KtMaxLayers-1:0][31:0] snap_sinr;
+  logic                             snap_final;
   logic                             snap_release;
+  logic                             scale_start;
 
-  kt_pack_stat u_stat (
+  kt_pack_stat #(
+      .HasIdft(HasIdft)
+  ) u_stat (
       .clk          (clk),
       .rst_n        (rst_n),
       .ctx          (ctx),
@@ -238,8 +269,152 @@ module kt_pack
       .snap_failed  (snap_failed),
       .snap_promoted(snap_promoted),
       .snap_sinr    (snap_sinr),
-      .snap_release (snap_release)
+      .snap_final   (snap_final),
+      .snap_release (snap_release),
+      .rho_valid    (dfts.sinr_valid),
+      .rho_layer    (dfts.sinr_layer),
+      .rho_bar      (dfts.sinr_rho),
+      .scale_start  (scale_start)
   );
+
+  // TRANSFORM PASS LLRS
+  logic                    pass_run_valid;
+  logic [      KtTagW-1:0] pass_run_tag;
+  logic [     KtAddrW-1:0] pass_run_addr;
+  logic [    KtBeatsW-1:0] pass_run_beats;
+  logic                    pass_run_take;
+  logic                    pass_data_valid;
+  logic [   KtWrDataW-1:0] pass_data;
+  logic [PackGranules-1:0] pass_granules;
+  logic                    pass_data_last;
+  logic                    pass_pop;
+  logic                    pass_held_valid;
+  logic [      KtTagW-1:0] pass_held_tag;
+  logic                    pass_last_valid;
+  logic [      KtTagW-1:0] pass_last_tag;
+
+  if (HasIdft) begin : g_pass
+    kt_pack_pass u_pass (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .ctx          (ctx),
+        .beat_valid   (pass_in_valid),
+        .beat_ready   (pass_in_ready),
+        .beat         (pass_in_beat),
+        .run_valid    (pass_run_valid),
+        .run_tag      (pass_run_tag),
+        .run_addr     (pass_run_addr),
+        .run_beats    (pass_run_beats),
+        .run_take     (pass_run_take),
+        .data_valid   (pass_data_valid),
+        .data         (pass_data),
+        .data_granules(pass_granules),
+        .data_last    (pass_data_last),
+        .data_pop     (pass_pop),
+        .held_valid   (pass_held_valid),
+        .held_tag     (pass_held_tag),
+        .last_valid   (pass_last_valid),
+        .last_tag     (pass_last_tag)
+    );
+  end else begin : g_no_pass
+    logic unused_pass;
+
+    assign pass_in_ready = 1'b0;
+    assign pass_run_valid = 1'b0;
+    assign pass_run_tag = '0;
+    assign pass_run_addr = '0;
+    assign pass_run_beats = '0;
+    assign pass_data_valid = 1'b0;
+    assign pass_data = '0;
+    assign pass_granules = '0;
+    assign pass_data_last = 1'b0;
+    assign pass_held_valid = 1'b0;
+    assign pass_held_tag = '0;
+    assign pass_last_valid = 1'b0;
+    assign pass_last_tag = '0;
+    assign unused_pass = ^{pass_in_valid, pass_in_beat, pass_run_take, pass_pop};
+  end
+
+  // PRECODER LINES
+  // The blocks of a job lie back to back from PRECODER_ADDR, so line n of RB r
+  // follows the line before it, and RB 0 line 0 restarts the address.
+  logic                 prec_run_valid;
+  logic [   KtTagW-1:0] prec_run_tag;
+  logic [  KtAddrW-1:0] prec_run_addr;
+  logic [ KtBeatsW-1:0] prec_run_beats;
+  logic                 prec_run_take;
+  logic                 prec_data_valid;
+  logic [KtWrDataW-1:0] prec_data;
+  logic                 prec_data_last;
+  logic                 prec_block_end;
+  logic                 prec_pop;
+  logic                 prec_held_valid;
+  logic [   KtTagW-1:0] prec_held_tag;
+
+  if (HasPrecoder) begin : g_prec
+    logic [     KtAddrW-1:0] next_q;
+    logic [     KtAddrW-1:0] prec_addr;
+    logic                    job_first;
+    logic                    job_final;
+    logic [PackGranules-1:0] unused_granules;
+
+    assign job_first = (prec.rb == '0) && (prec.line == '0);
+    assign prec_addr = job_first ? {ctx.ctx[prec.tag].precoder_addr[KtAddrW-1:6], 6'd0} : next_q;
+    assign job_final = prec.last && (prec.rb == ctx.ctx[prec.tag].rb_count - 1'b1);
+
+    // Lines of an aborted job are queued like any other and dropped at the head.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        next_q <= '0;
+      end else if (prec.valid && prec.ready) begin
+        next_q <= prec_addr + KtAddrW'(KtWrDataW / 8);
+      end
+    end
+
+    kt_pack_lines u_prec_lines (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .abort        (ctx.abort),
+        .in_valid     (prec.valid),
+        .in_ready     (prec.ready),
+        .in_tag       (prec.tag),
+        .in_addr      (prec_addr),
+        .in_data      (prec.data),
+        .in_granules  ('1),
+        .in_first     (job_first),
+        .in_final     (job_final),
+        .in_mark      (prec.last),
+        .run_valid    (prec_run_valid),
+        .run_tag      (prec_run_tag),
+        .run_addr     (prec_run_addr),
+        .run_beats    (prec_run_beats),
+        .run_take     (prec_run_take),
+        .data_valid   (prec_data_valid),
+        .data         (prec_data),
+        .data_granules(unused_granules),
+        .data_last    (prec_data_last),
+        .data_mark    (prec_block_end),
+        .data_pop     (prec_pop),
+        .held_valid   (prec_held_valid),
+        .held_tag     (prec_held_tag)
+    );
+  end else begin : g_no_prec
+    logic unused_prec;
+
+    assign prec.ready = 1'b0;
+    assign prec_run_valid = 1'b0;
+    assign prec_run_tag = '0;
+    assign prec_run_addr = '0;
+    assign prec_run_beats = '0;
+    assign prec_data_valid = 1'b0;
+    assign prec_data = '0;
+    assign prec_data_last = 1'b0;
+    assign prec_block_end = 1'b0;
+    assign prec_held_valid = 1'b0;
+    assign prec_held_tag = '0;
+    assign unused_prec = ^{prec.valid, prec.tag, prec.rb, prec.line, prec.last, prec.data, prec_run_take,
+        prec_pop};
+  end
 
   // JOB COMPLETION
   status_state_e                    st_q;
@@ -249,14 +424,26 @@ module kt_pack
   logic                             req_q_valid;
   logic                             cur_drained;
   logic                             status_ready;
+  logic          [       KtRbW-1:0] blocks_q;  // precoder blocks of the job written
+  logic                             blocks_wait;
+  logic                             pass_done_q;  // last beat of the job's transform pass packed
+  logic                             pass_wait;
+  logic                             cur_dfts;
 
   assign cur_err = ctx.err[cur_job.tag];
 
   // An aborted job may still have tokens upstream, so its status waits for pipe_busy to fall.
   assign cur_drained = (fill_rd_q != done_rd_q) && (stat_rd_q != done_rd_q) &&
       !(group_valid && (group_head.tag == cur_job.tag)) && !(line_valid && (line_tag == cur_job.tag)) &&
-      !req_q_valid && (outstanding_q == '0);
-  assign status_ready = (st_q == StCollect) && cur_valid && cur_drained &&
+      !(prec_held_valid && (prec_held_tag == cur_job.tag)) &&
+      !(pass_held_valid && (pass_held_tag == cur_job.tag)) && !req_q_valid && (outstanding_q == '0);
+  assign blocks_wait = HasPrecoder && ctx.ctx[cur_job.tag].precoder_en && !cur_job.no_data &&
+      !ctx.abort[cur_job.tag] && (blocks_q != ctx.ctx[cur_job.tag].rb_count);
+  // A job with DFT-s-OFDM layers reports once its transform pass has ended and
+  // the SINR sums of those layers are formed.
+  assign pass_wait = cur_dfts && !ctx.abort[cur_job.tag] && (!pass_done_q || !snap_final);
+  assign scale_start = pass_done_q && snap_valid && (snap_tag == cur_job.tag);
+  assign status_ready = (st_q == StCollect) && cur_valid && cur_drained && !blocks_wait && !pass_wait &&
       (cur_job.no_data || !ctx.abort[cur_job.tag] || !pipe_busy[cur_job.tag]);
 
   kt_code_e    code_new;
@@ -347,20 +534,27 @@ module kt_pack
   logic                                   req_load;
   logic                                   fault_committed_q;
   logic                                   fault_ok;
+  logic                                   prec_ok;
+  logic                                   pass_ok;
   logic                                   llr_ok;
   logic                                   req_fire;
   logic        [             KtAddrW-1:0] req_addr_q;
   logic        [            KtBeatsW-1:0] req_beats_q;
   logic        [              KtTagW-1:0] req_tag_q;
   kt_wr_kind_e                            req_kind_q;
+  source_e                                req_source_q;
   logic        [$clog2(OrderDepth+1)-1:0] order_count;
   logic                                   order_push_ready;
 
   assign req_load = !req_q_valid && (st_q == StCollect) && cur_valid && (32'(order_count) < OrderDepth);
   assign status_load = req_load && status_ready;
   assign fault_ok = line_valid && (line_tag == cur_job.tag) && !fault_committed_q && !ctx.abort[line_tag];
+  assign prec_ok = prec_run_valid && (prec_run_tag == cur_job.tag);
+  assign pass_ok = pass_run_valid && (pass_run_tag == cur_job.tag);
   assign llr_ok = run_valid && (run_tag == cur_job.tag);
-  assign run_take = req_load && !status_ready && !fault_ok && llr_ok;
+  assign prec_run_take = req_load && !status_ready && !fault_ok && prec_ok;
+  assign pass_run_take = req_load && !status_ready && !fault_ok && !prec_ok && pass_ok;
+  assign run_take = req_load && !status_ready && !fault_ok && !prec_ok && !pass_ok && llr_ok;
 
   // a request already shown stays up through a halt, as the handshake requires
   logic req_shown_q;
@@ -382,56 +576,70 @@ module kt_pack
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_q_valid <= 1'b0;
-      req_addr_q  <= '0;
+      req_addr_q <= '0;
       req_beats_q <= '0;
-      req_tag_q   <= '0;
-      req_kind_q  <= KT_WR_LLR;
+      req_tag_q <= '0;
+      req_kind_q <= KT_WR_LLR;
+      req_source_q <= SrcDrain;
     end else if (req_fire) begin
       req_q_valid <= 1'b0;
-    end else if (req_load && (status_ready || fault_ok || llr_ok)) begin
+    end else if (req_load && (status_ready || fault_ok || prec_ok || pass_ok || llr_ok)) begin
       req_q_valid <= 1'b1;
       req_tag_q   <= cur_job.tag;
       if (status_ready) begin
-        req_addr_q  <= {ctx.ctx[cur_job.tag].status_addr[KtAddrW-1:6], 6'd0};
-        req_beats_q <= KtBeatsW'(StatusBeats);
-        req_kind_q  <= KT_WR_STATUS;
+        req_addr_q   <= {ctx.ctx[cur_job.tag].status_addr[KtAddrW-1:6], 6'd0};
+        req_beats_q  <= KtBeatsW'(StatusBeats);
+        req_kind_q   <= KT_WR_STATUS;
+        req_source_q <= SrcStatus;
       end else if (fault_ok) begin
-        req_addr_q  <= line_addr;
-        req_beats_q <= KtBeatsW'(1);
-        req_kind_q  <= KT_WR_FAULT;
+        req_addr_q   <= line_addr;
+        req_beats_q  <= KtBeatsW'(1);
+        req_kind_q   <= KT_WR_FAULT;
+        req_source_q <= SrcFault;
+      end else if (prec_ok) begin
+        req_addr_q   <= prec_run_addr;
+        req_beats_q  <= prec_run_beats;
+        req_kind_q   <= KT_WR_PRECODER;
+        req_source_q <= SrcPrec;
+      end else if (pass_ok) begin
+        req_addr_q   <= pass_run_addr;
+        req_beats_q  <= pass_run_beats;
+        req_kind_q   <= KT_WR_LLR;
+        req_source_q <= SrcPass;
       end else begin
-        req_addr_q  <= run_addr;
-        req_beats_q <= run_beats;
-        req_kind_q  <= KT_WR_LLR;
+        req_addr_q   <= run_addr;
+        req_beats_q  <= run_beats;
+        req_kind_q   <= run_scratch ? KT_WR_SCRATCH : KT_WR_LLR;
+        req_source_q <= SrcDrain;
       end
     end
   end
 
   // WRITE DATA
-  logic                        order_valid;
-  kt_wr_kind_e                 order_kind;
-  logic                        w_fire;
-  logic                        status_beat_q;
-  logic                        fault_drop;
-  logic        [KtWrDataW-1:0] status_data;
-  logic        [$bits(kt_wr_kind_e)-1:0] order_bits;
+  logic                          order_valid;
+  source_e                       order_source;
+  logic                          w_fire;
+  logic                          status_beat_q;
+  logic                          fault_drop;
+  logic    [      KtWrDataW-1:0] status_data;
+  logic    [$bits(source_e)-1:0] order_bits;
 
   kt_fifo #(
-      .WIDTH($bits(kt_wr_kind_e)),
+      .WIDTH($bits(source_e)),
       .DEPTH(OrderDepth)
   ) u_order_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (req_fire),
       .in_ready (order_push_ready),
-      .in_data  (req_kind_q),
+      .in_data  (req_source_q),
       .out_valid(order_valid),
       .out_ready(w_fire && wr.w_last),
       .out_data (order_bits),
       .count    (order_count)
   );
 
-  assign order_kind = kt_wr_kind_e'(order_bits);
+  assign order_source = source_e'(order_bits);
 
   always_comb begin
     wr.w_valid = 1'b0;
@@ -439,8 +647,8 @@ module kt_pack
     wr.w_strb  = '0;
     wr.w_last  = 1'b0;
     if (order_valid) begin
-      unique case (order_kind)
-        KT_WR_LLR: begin
+      unique case (order_source)
+        SrcDrain: begin
           wr.w_valid = llr_data_valid;
           wr.w_data  = llr_data;
           for (int granule = 0; granule < PackGranules; granule++) begin
@@ -448,13 +656,27 @@ module kt_pack
           end
           wr.w_last = llr_last;
         end
-        KT_WR_FAULT: begin
+        SrcFault: begin
           wr.w_valid = 1'b1;
           wr.w_data  = line_data;
           for (int entry = 0; entry < PackLineEntries; entry++) begin
             wr.w_strb[4*entry+:4] = {4{line_entries[entry]}};
           end
           wr.w_last = 1'b1;
+        end
+        SrcPrec: begin
+          wr.w_valid = prec_data_valid;
+          wr.w_data  = prec_data;
+          wr.w_strb  = '1;
+          wr.w_last  = prec_data_last;
+        end
+        SrcPass: begin
+          wr.w_valid = pass_data_valid;
+          wr.w_data  = pass_data;
+          for (int granule = 0; granule < PackGranules; granule++) begin
+            wr.w_strb[8*granule+:8] = {8{pass_granules[granule]}};
+          end
+          wr.w_last = pass_data_last;
         end
         default: begin
           wr.w_valid = 1'b1;
@@ -467,9 +689,11 @@ module kt_pack
   end
 
   assign w_fire = wr.w_valid && wr.w_ready;
-  assign llr_pop = w_fire && (order_kind == KT_WR_LLR);
+  assign llr_pop = w_fire && (order_source == SrcDrain);
+  assign prec_pop = w_fire && (order_source == SrcPrec);
+  assign pass_pop = w_fire && (order_source == SrcPass);
   assign fault_drop = line_valid && !fault_committed_q && ctx.abort[line_tag];
-  assign line_pop = (w_fire && (order_kind == KT_WR_FAULT)) || fault_drop;
+  assign line_pop = (w_fire && (order_source == SrcFault)) || fault_drop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -478,10 +702,31 @@ module kt_pack
     end else begin
       if (req_load && !status_ready && fault_ok) begin
         fault_committed_q <= 1'b1;
-      end else if (w_fire && (order_kind == KT_WR_FAULT)) begin
+      end else if (w_fire && (order_source == SrcFault)) begin
         fault_committed_q <= 1'b0;
       end
-      if (w_fire && (order_kind == KT_WR_STATUS)) status_beat_q <= !status_beat_q;
+      if (w_fire && (order_source == SrcStatus)) status_beat_q <= !status_beat_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_done_q <= 1'b0;
+    end else if (done_next) begin
+      pass_done_q <= 1'b0;
+    end else if (pass_last_valid && (pass_last_tag == cur_job.tag)) begin
+      pass_done_q <= 1'b1;
+    end
+  end
+
+  // Blocks are counted as their last line leaves, and only the oldest job sends lines.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blocks_q <= '0;
+    end else if (done_next) begin
+      blocks_q <= '0;
+    end else if (prec_pop && prec_block_end) begin
+      blocks_q <= blocks_q + 1'b1;
     end
   end
 
@@ -519,6 +764,37 @@ module kt_pack
       end else if (wr.b_valid && (wr.b_kind != KT_WR_STATUS) && (wr.b_detail > worst_q)) begin
         worst_q <= wr.b_detail;
       end
+    end
+  end
+
+  // SCRATCH FENCE
+  // Only the oldest job writes, so once its retirement beats have left the
+  // gather and no scratch write is pending, every scratch row of the job is in
+  // memory. The transform pass may then read it back.
+  logic [OutstandingW-1:0] scratch_out_q;  // scratch writes without completion
+  logic                    fenced_q;
+  logic                    fence_ready;
+
+  assign cur_dfts = HasIdft && !cur_job.no_data && ((ctx.ctx[cur_job.tag].dfts & kt_layer_mask(
+      ctx.ctx[cur_job.tag].layers
+  )) != '0);
+  assign fence_ready = cur_valid && cur_dfts && !fenced_q && !ctx.abort[cur_job.tag] &&
+      (fill_rd_q != done_rd_q) && !(group_valid && (group_head.tag == cur_job.tag)) &&
+      !(req_q_valid && (req_kind_q == KT_WR_SCRATCH)) && (scratch_out_q == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scratch_out_q <= '0;
+      fenced_q <= 1'b0;
+      dfts.fence_valid <= 1'b0;
+      dfts.fence_tag <= '0;
+    end else begin
+      scratch_out_q <= scratch_out_q + OutstandingW'(req_fire && (req_kind_q == KT_WR_SCRATCH)) -
+          OutstandingW'(wr.b_valid && (wr.b_kind == KT_WR_SCRATCH));
+      dfts.fence_valid <= fence_ready;
+      if (fence_ready) dfts.fence_tag <= cur_job.tag;
+      if (done_next) fenced_q <= 1'b0;
+      else if (fence_ready) fenced_q <= 1'b1;
     end
   end
 
