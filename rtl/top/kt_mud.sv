@@ -128,7 +128,7 @@ module kt_mud
 
   // REGISTERS AND JOB QUEUE
   kt_regs #(
-      .HasIdft    (1'b0),
+      .HasIdft    (KT_HAS_IDFT),
       .HasPrecoder(1'b0),
       .GramLanes  (KT_GRAM_LANES)
   ) u_regs (
@@ -148,7 +148,7 @@ module kt_mud
   );
 
   kt_job_queue #(
-      .HasIdft    (1'b0),
+      .HasIdft    (KT_HAS_IDFT),
       .HasPrecoder(1'b0)
   ) u_job_queue (
       .clk        (clk),
@@ -414,16 +414,6 @@ module kt_mud
   assign prec_link.last = 1'b0;
   assign prec_link.data = '0;
 
-  // transform pass link, tied off until the transform pass is connected
-  kt_dfts_if dfts_link ();
-  logic unused_fence;
-
-  assign dfts_link.sinr_valid = 1'b0;
-  assign dfts_link.sinr_tag = '0;
-  assign dfts_link.sinr_layer = '0;
-  assign dfts_link.sinr_rho = '0;
-  assign unused_fence = ^{dfts_link.fence_valid, dfts_link.fence_tag};
-
   kt_pack #(
       .HasIdft    (KT_HAS_IDFT),
       .HasPrecoder(KT_HAS_PRECODER)
@@ -440,14 +430,6 @@ module kt_mud
       .done     (done_link.src),
       .pipe_busy(pipe_busy)
   );
-
-  // The packer drives the fence once its scratch writes are in.
-  assign dfts_link.fence_valid = 1'b0;
-  assign dfts_link.fence_tag = '0;
-
-  logic unused_dfts_link;
-  assign unused_dfts_link = ^{dfts_link.fence_valid, dfts_link.fence_tag, dfts_link.sinr_valid,
-      dfts_link.sinr_tag, dfts_link.sinr_layer, dfts_link.sinr_rho};
 
   // apb_pprot is part of the APB4 port set and carries no meaning here
   logic unused_pprot;
