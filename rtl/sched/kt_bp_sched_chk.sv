@@ -156,13 +156,14 @@ module kt_bp_sched_chk
   a_oldest_step_finds_entry :
   assert property (step_needed && !step_skip && step_at_feed && step_base_ready |-> entry_free);
 
-  // The feed waits only for the inverse of its own subcarrier.
+  // The feed waits only for the inverse of its own subcarrier, or behind a transform pass.
   a_feed_starts :
   assert property (feed_candidate && !feed_busy && !feed_drop |=> feed_busy);
 
   a_feed_waits_on_inverse :
   assert property (!feed_busy && slot_valid[feed_slot] && slot_decided[feed_slot] &&
-                   !feed_candidate |-> !slot_stepped[feed_slot] || slot_owed[feed_slot]);
+                   !feed_candidate |-> !slot_stepped[feed_slot] || slot_owed[feed_slot] ||
+                   pass_block);
 
   a_drop_released :
   assert property (feed_candidate && !feed_busy && feed_drop && feed_idle_out |-> free_event);
