@@ -12,14 +12,13 @@ Failing tests
 Missing features
 ----------------
 
-- The transform pass ``kt_dfts_pass`` runs ``kt_idft`` at the top level and is unit-tested (``make test-dfts_pass``), and ``KT_HAS_IDFT`` removes it with the input mux and the sample-port arbiter. The packer does not yet write scratch, send the fence or take transform beats, so the top ties the fence low, ``kt_regs`` and ``kt_job_queue`` keep ``HasIdft`` at 0, and a DFT-s-OFDM layer still completes with ``UNSUPPORTED``. No top-level test runs a transform pass.
 - The precoder export ``kt_precoder`` is built and unit-tested (``make test-precoder``) but not wired to the top level. H and the inverse of subcarrier 6 are not taken from ingress and the scheduler, and the packer does not write the blocks. A descriptor that asks for the export still completes with ``UNSUPPORTED``, and ``KT_HAS_PRECODER`` does not yet change the build.
 - Because the IDFT and the precoder export do not run at the top level, ``make coverage`` and ``make formal`` are make targets outside ``.ci/run``, which runs lint, elab, the mutants and the tests.
 
 Targets not met or not measured
 -------------------------------
 
-- DFT-s-OFDM jobs are design figures to be measured and reported. They are not measured, because the transform pass is not built.
+- DFT-s-OFDM jobs are design figures to be measured and reported. ``make perf`` has not been run with the transform pass in the design.
 - Adaptive mode with every step promoted is to run no slower than exact mode. It takes 0.6% longer on the full carrier (``make perf``) and 3.9% longer on 24 RBs (``top_promotion_rate``, listed above).
 - The full-size design misses 3,125 ps by 31 ps at the slow corner by the synthesis estimate (``make synth``), in the initializer of the step engine. The section below gives the netlist figures per unit.
 - Layout (``make pnr``) has not been run on any unit, and hold is not timed at synthesis. Equivalence of routed netlists and the synthesized-netlist simulation from X are therefore not run either.
@@ -105,7 +104,7 @@ Weaknesses
 - The specification does not say which code, detail and address the error log entry of a failed status write holds, or whether such a record counts for ``DONE`` and ``JOBS_DONE``. The block logs ``WRITE_ERROR`` with detail 1 (SLVERR) or 3 (timeout) and the status address, and sets neither ``DONE`` nor ``JOBS_DONE``. ``top_status_fail`` checks the job ID, one entry, ``FATAL``, ``ERRLOG``, the halt and the resume, and accepts either answer on the open points.
 - ``top_irq_race`` finds the edge that sets ``DONE`` from the first cycle in which ``irq`` is high, because the specification has ``irq`` follow ``IRQ_STATUS``. A registered ``irq`` would shift the test's W1C write by one edge.
 - ``top_rlast`` turns off the RLAST assertion of the read-port checkers for its whole run, because the memory model breaks RLAST on purpose. The count of planted faults that reached the port is checked instead.
-- The minimal build does not yet differ from the default build in logic, because ``KT_HAS_IDFT`` and ``KT_HAS_PRECODER`` change nothing yet, so ``top_min_regs`` exercises the same registers and one small job with the minimal build's parameters.
+- In the minimal build ``KT_HAS_IDFT`` removes the transform pass, the IDFT, the input mux and the sample-port arbiter. ``KT_HAS_PRECODER`` changes nothing yet, so that part of the minimal build is exercised only by ``top_min_regs`` with the minimal build's parameters.
 - The top-level testbench matches write bursts to jobs at the address handshake, so write data that arrives before its address is not attributed, and "status after all write responses" is checked at the status address only.
 - The IDFT keeps a ping-pong pair of 3,240 x 36-bit banks in each of its four stages and in its output buffer, 1.17 Mbit in all against the 210 kbit of the architecture, because every stage reads a whole transform in its own order. A smaller unit would run the stages one after another, in place, on one frame buffer while the other buffer drains the previous transform and fills with the next one. Nothing of this is built. It would take:
 
@@ -119,12 +118,12 @@ Weaknesses
 - The IDFT's slack is small against the spread of synthesis results, because the synthesis tool trades spare time for area across the whole unit. Widening the butterfly hold registers alone moved the worst slack of a path in the output buffer, which that change does not touch, from 143.0 to 96.5 ps (``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``).
 - Synthesis of the IDFT reports two nets that drive many register inputs, one of them 342 inputs of the lane root registers, and leaves their buffers to layout.
 - The IDFT relies on its source for a supported N_RB, a stable length over the transform and ``last`` on the M-th point. Only the checker's assertions catch a broken contract, and the unit does not recover from one. The transform pass keeps the contract also when a job is aborted, by finishing the row in progress with whatever its buffer holds.
+- The transform pass ``kt_dfts_pass`` synthesized alone with its IDFT (``make synth TOP=kt_dfts_pass RTL_F=rtl/idft/kt_dfts_unit.f``) meets 3,125 ps with 153.9 ps of worst slack in the netlist, in the IDFT, and with 5 ps by the synthesis estimate with wires, clock tree and buffers. Outside the IDFT the worst slack is 258.4 ps, in its copy of the SME's gain unit. Hold has not been timed and the unit has not been laid out.
 - The transform pass costs one idle cycle per row, so a job with N = 1 streams 0.86 points per cycle into the IDFT (``make test-dfts_pass``). Rows are not aligned to the 128-byte beat, and a beat that holds the end of one row and the start of the next is read twice.
 - The transform pass keeps one set of sums and one erase map, and relies on the scheduler hold to keep every other job off the SME link until its pass is done. The checker asserts this (``a_collector_alone``), and the pass would restart its sums for a new job that broke it.
 - The unit test of the transform pass drives every symbol-0 beat of the allocation but only one in 16 of the other beats, which carry nothing but erase flags. It checks the IDFT outputs only as far as they reach the beats unchanged, because ``make test-idft`` holds the IDFT itself.
 - The IDFT error bound is held against ``numpy.fft`` on 96 transforms of one seed (``make test-idft``) and against a direct double-precision transform on seven kinds of input at every length (``make test-model_selftest``). The IDFT has no formal proof.
 - The inputs that ``idft_cases.py`` draws cannot tell a padding stage with g = 0 from one with g = 1, because the two differ only when the stage before leaves no headroom. Of the concentrated and saturating transforms that the C++ model adds to ``make test-idft``, one (M = 900) tells them apart.
-- The top-level testbench links the IDFT of the C++ model but does not call it, because the transform pass is not built.
 - The precoder export drops the lines of an aborted job at its output, but still computes the job's RBs. It pairs the channel and the inverse of an RB by arrival order, so a unit upstream that drops one half of an aborted job's RB and not the other would pair the wrong halves (the checker's ``a_same_subcarrier`` fires). The wiring must deliver both halves of every RB or neither, or the unit must match them by tag and subcarrier.
 - The precoder's shared exponent comes from the bound ``(A^-1)_ii`` on every column, not from the largest weight, so a column spread evenly over 64 antennas uses about 12 of the 16 bits. One exponent per RB also leaves the strong layers' columns with fewer bits than the weak layer's at a large power spread.
 - The precoder's error bound is a first-order bound and is claimed only where ``kappa^1.5 U 2^-14.5 <= 1/8``. Of the 90 drawn blocks of ``make test-precoder``, 9 (square 16-antenna channels and identical users) are outside that range and are held bit-exact only.
