@@ -1,10 +1,10 @@
 // Demapper input mux that serves transform beats ahead of the SME's beats.
 module kt_dfts_mux (
-    input logic         clk,
-    input logic         rst_n,
-          kt_re_if.dst  pass,
-          kt_re_if.dst  sme,
-          kt_re_if.src  out
+    input logic        clk,
+    input logic        rst_n,
+          kt_re_if.dst pass,
+          kt_re_if.dst sme,
+          kt_re_if.src out
 );
 
   logic held;  // a beat is on the output and not yet taken

@@ -6,16 +6,16 @@ module kt_dfts_pass
     parameter int Slots = 32,
     parameter int RowDepth = 16  // rows inside the IDFT
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-           kt_ctx_if.user            ctx,
-           kt_re_if.mon              tap,
-           kt_llr_if.mon             llr_tap,
-           kt_dfts_if.pass           link,
-           kt_rd_if.client           rd,
-           kt_re_if.src              out,
-           kt_hold_if.pass           hold,
-    output logic        [KtTags-1:0] busy_tag
+    input  logic                        clk,
+    input  logic                        rst_n,
+           kt_ctx_if.user               ctx,
+           kt_re_if.mon                 tap,
+           kt_llr_if.mon                llr_tap,
+           kt_dfts_if.pass              link,
+           kt_rd_if.client              rd,
+           kt_re_if.src                 out,
+           kt_hold_if.pass              hold,
+    output logic           [KtTags-1:0] busy_tag
 );
 
   localparam int SumW = 28;
@@ -57,8 +57,9 @@ module kt_dfts_pass
   logic [KtSymbols-1:0] erased[KtMaxLayers];
   logic [SumW-1:0] lane_sum[KtLanesPerBeat];
 
-  assign tap_take = tap.valid && tap.ready && !tap.transform &&
-      dfts_layers(ctx.ctx[tap.tag].dfts, ctx.ctx[tap.tag].layers) != '0;
+  assign tap_take = tap.valid && tap.ready && !tap.transform && dfts_layers(
+      ctx.ctx[tap.tag].dfts, ctx.ctx[tap.tag].layers
+  ) != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -89,7 +90,7 @@ module kt_dfts_pass
       col_active <= 1'b0;
       col_tag <= '0;
       for (int l = 0; l < KtMaxLayers; l++) begin
-        sums[l] <= '0;
+        sums[l]   <= '0;
         erased[l] <= '0;
       end
     end else if (tap_v) begin
@@ -104,10 +105,9 @@ module kt_dfts_pass
           end else if (fresh) begin
             sums[l] <= '0;
           end
-          erased[l] <= (fresh ? '0 : erased[l]) |
-              (KtSymbols'(tap_lane[l%4].erase) << tap_symbol);
+          erased[l] <= (fresh ? '0 : erased[l]) | (KtSymbols'(tap_lane[l%4].erase) << tap_symbol);
         end else if (fresh) begin
-          sums[l] <= '0;
+          sums[l]   <= '0;
           erased[l] <= '0;
         end
       end
@@ -150,7 +150,7 @@ module kt_dfts_pass
         fence_pending <= 1'b0;
       end
       if (start) begin
-        active <= 1'b1;
+        active   <= 1'b1;
         pass_tag <= fence_tag;
       end else if (done || (pass_abort && read_idle)) begin
         active <= 1'b0;
@@ -315,7 +315,7 @@ module kt_dfts_pass
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       param_pending <= '0;
-      params_done <= 1'b0;
+      params_done   <= 1'b0;
     end else begin
       param_pending <= param_pending + PendingW'(param_issue) - PendingW'(gain_valid);
       if (start) begin
@@ -327,9 +327,9 @@ module kt_dfts_pass
   end
 
   assign link.sinr_valid = gain_valid && !ctx.abort[pass_tag];
-  assign link.sinr_tag = pass_tag;
+  assign link.sinr_tag   = pass_tag;
   assign link.sinr_layer = gain_layer;
-  assign link.sinr_rho = gain_rho;
+  assign link.sinr_rho   = gain_rho;
 
   // SCRATCH READS
   kt_idft_if feed ();
@@ -508,7 +508,7 @@ module kt_dfts_pass
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int t = 0; t < KtTags; t++) begin
-        rows_of_tag[t] <= '0;
+        rows_of_tag[t]  <= '0;
         beats_of_tag[t] <= '0;
       end
     end else begin

@@ -2,44 +2,44 @@
 module kt_dfts_pass_chk
   import kt_pkg::*;
 (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic              [       KtTags-1:0]   abort,
-    input logic                                    fence_valid,
-    input logic              [       KtTagW-1:0]   fence_tag,
-    input logic                                    fence_pending,
-    input logic                                    active,
-    input logic              [       KtTagW-1:0]   pass_tag,
-    input logic              [  KtMaxLayers-1:0]   pass_mask,
-    input logic                                    start,
-    input logic                                    sinr_valid,
-    input logic              [     KtLayerW-1:0]   sinr_layer,
-    input logic              [       KtTagW-1:0]   sinr_tag,
-    input logic                                    req_valid,
-    input logic                                    req_ready,
-    input logic              [      KtAddrW-1:0]   req_addr,
-    input logic              [     KtBeatsW-1:0]   req_beats,
-    input kt_rd_route_t                            req_route,
-    input logic                                    out_valid,
-    input logic                                    out_ready,
-    input logic              [       KtTagW-1:0]   out_tag,
-    input logic              [        KtScW-1:0]   out_sc,
-    input logic              [    KtSymbolW-1:0]   out_symbol,
-    input logic                                    out_job_last,
-    input logic                                    out_transform,
-    input kt_re_lane_t       [KtLanesPerBeat-1:0]  out_lane,
-    input logic                                    result_valid,
-    input logic              [       KtTagW-1:0]   result_tag,
-    input logic                                    row_head_valid,
-    input logic              [       KtTagW-1:0]   row_head_tag,
-    input logic                                    beat_push,
-    input logic                                    beat_push_ready,
-    input logic                                    tap_v,
-    input logic              [       KtTagW-1:0]   tap_tag,
-    input logic                                    col_active,
-    input logic              [       KtTagW-1:0]   col_tag,
-    input logic                                    done_valid,
-    input logic              [       KtTagW-1:0]   done_tag
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic         [        KtTags-1:0] abort,
+    input logic                              fence_valid,
+    input logic         [        KtTagW-1:0] fence_tag,
+    input logic                              fence_pending,
+    input logic                              active,
+    input logic         [        KtTagW-1:0] pass_tag,
+    input logic         [   KtMaxLayers-1:0] pass_mask,
+    input logic                              start,
+    input logic                              sinr_valid,
+    input logic         [      KtLayerW-1:0] sinr_layer,
+    input logic         [        KtTagW-1:0] sinr_tag,
+    input logic                              req_valid,
+    input logic                              req_ready,
+    input logic         [       KtAddrW-1:0] req_addr,
+    input logic         [      KtBeatsW-1:0] req_beats,
+    input kt_rd_route_t                      req_route,
+    input logic                              out_valid,
+    input logic                              out_ready,
+    input logic         [        KtTagW-1:0] out_tag,
+    input logic         [         KtScW-1:0] out_sc,
+    input logic         [     KtSymbolW-1:0] out_symbol,
+    input logic                              out_job_last,
+    input logic                              out_transform,
+    input kt_re_lane_t  [KtLanesPerBeat-1:0] out_lane,
+    input logic                              result_valid,
+    input logic         [        KtTagW-1:0] result_tag,
+    input logic                              row_head_valid,
+    input logic         [        KtTagW-1:0] row_head_tag,
+    input logic                              beat_push,
+    input logic                              beat_push_ready,
+    input logic                              tap_v,
+    input logic         [        KtTagW-1:0] tap_tag,
+    input logic                              col_active,
+    input logic         [        KtTagW-1:0] col_tag,
+    input logic                              done_valid,
+    input logic         [        KtTagW-1:0] done_tag
 );
 
   default clocking @(posedge clk);
@@ -78,8 +78,9 @@ module kt_dfts_pass_chk
   assert property (req_valid |-> fenced[req_route.tag] && req_route.dst == KT_DST_SCRATCH);
 
   a_read_held :
-  assert property (req_valid && !req_ready |=>
-      req_valid && $stable({req_addr, req_beats, req_route}));
+  assert property (req_valid && !req_ready |=> req_valid && $stable(
+      {req_addr, req_beats, req_route}
+  ));
 
   a_read_aligned :
   assert property (req_valid |-> req_addr[6:0] == '0 && req_beats != '0);
@@ -96,8 +97,9 @@ module kt_dfts_pass_chk
 
   // TRANSFORM BEATS
   a_beat_held :
-  assert property (out_valid && !out_ready |=>
-      out_valid && $stable({out_tag, out_sc, out_symbol, out_job_last, out_lane}));
+  assert property (out_valid && !out_ready |=> out_valid && $stable(
+      {out_tag, out_sc, out_symbol, out_job_last, out_lane}
+  ));
 
   a_beat_format :
   assert property (out_valid |-> out_transform && out_sc[1:0] == 2'b00 &&

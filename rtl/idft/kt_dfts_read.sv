@@ -6,23 +6,23 @@ module kt_dfts_read
     parameter int MaxChunk = 16,  // beats of one read request
     localparam int SlotW = $clog2(Slots)
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        start,
-    input  logic        [   KtTagW-1:0] start_tag,
-    input  logic        [  KtAddrW-1:0] start_base,  // SCRATCH_ADDR, bits 5:0 ignored
-    input  logic        [    KtRbW-1:0] start_rb_count,
-    input  logic        [KtMaxLayers-1:0] start_layers,  // DFT-s-OFDM layers below U
-    input  logic                        abort,  // the running pass is aborted
-           kt_rd_if.client              rd,
-           kt_idft_if.src               feed,
-    output logic                        row_valid,  // a row starts into the IDFT
-    input  logic                        row_ready,
-    output logic        [   KtTagW-1:0] row_tag,
-    output logic        [ KtLayerW-1:0] row_layer,
-    output logic        [KtSymbolW-1:0] row_symbol,
-    output logic                        row_last,  // last row of the pass
-    output logic                        idle
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             start,
+    input  logic           [     KtTagW-1:0] start_tag,
+    input  logic           [    KtAddrW-1:0] start_base,      // SCRATCH_ADDR, bits 5:0 ignored
+    input  logic           [      KtRbW-1:0] start_rb_count,
+    input  logic           [KtMaxLayers-1:0] start_layers,    // DFT-s-OFDM layers below U
+    input  logic                             abort,           // the running pass is aborted
+           kt_rd_if.client                   rd,
+           kt_idft_if.src                    feed,
+    output logic                             row_valid,       // a row starts into the IDFT
+    input  logic                             row_ready,
+    output logic           [     KtTagW-1:0] row_tag,
+    output logic           [   KtLayerW-1:0] row_layer,
+    output logic           [  KtSymbolW-1:0] row_symbol,
+    output logic                             row_last,        // last row of the pass
+    output logic                             idle
 );
 
   localparam int BeatBytes = KtSmpDataW / 8;
@@ -49,7 +49,7 @@ module kt_dfts_read
   } req_state_e;
 
   typedef struct packed {
-    logic [WordW-1:0]     word;  // first point's word within its beat
+    logic [WordW-1:0]     word;    // first point's word within its beat
     logic [KtLayerW-1:0]  layer;
     logic [KtSymbolW-1:0] symbol;
     logic                 last;
@@ -122,10 +122,10 @@ module kt_dfts_read
   assign row_push = req_state == KT_REQ_ROW && !abort && row_push_ready;
 
   always_comb begin
-    row_in.word = row_addr[BeatShift-1:2];
-    row_in.layer = req_layer;
+    row_in.word   = row_addr[BeatShift-1:2];
+    row_in.layer  = req_layer;
     row_in.symbol = req_symbol;
-    row_in.last = req_symbol == KtSymbolW'(LastSymbol) && layers_from[KtMaxLayers-1:1] == '0;
+    row_in.last   = req_symbol == KtSymbolW'(LastSymbol) && layers_from[KtMaxLayers-1:1] == '0;
   end
 
   always_ff @(posedge clk) begin
@@ -181,22 +181,22 @@ module kt_dfts_read
 
   always_ff @(posedge clk) begin
     if (start) begin
-      req_layer <= '0;
+      req_layer  <= '0;
       req_symbol <= '0;
       layer_addr <= {start_base[KtAddrW-1:6], 6'd0};
     end else begin
       unique case (req_state)
         KT_REQ_SEEK: begin
           if (!layers_from[0] && req_layer != KtLayerW'(KtMaxLayers - 1)) begin
-            req_layer <= req_layer + 1'b1;
+            req_layer  <= req_layer + 1'b1;
             layer_addr <= layer_addr + KtAddrW'(layer_bytes);
           end
           req_symbol <= '0;
-          row_addr <= layer_addr;
+          row_addr   <= layer_addr;
         end
         KT_REQ_ROW: begin
-          chunk_addr <= {row_addr[KtAddrW-1:BeatShift], BeatShift'(0)};
-          beats_left <= RowBeatsW'((row_span + RowSpanW'(BeatBytes - 1)) >> BeatShift);
+          chunk_addr   <= {row_addr[KtAddrW-1:BeatShift], BeatShift'(0)};
+          beats_left   <= RowBeatsW'((row_span + RowSpanW'(BeatBytes - 1)) >> BeatShift);
           req_row_last <= row_in.last;
         end
         KT_REQ_ISSUE: begin
@@ -205,11 +205,11 @@ module kt_dfts_read
             beats_left <= beats_left - chunk;
             if (chunk == beats_left) begin
               if (req_symbol == KtSymbolW'(LastSymbol)) begin
-                req_layer <= req_layer + 1'b1;
+                req_layer  <= req_layer + 1'b1;
                 layer_addr <= layer_addr + KtAddrW'(layer_bytes);
               end else begin
                 req_symbol <= req_symbol + 1'b1;
-                row_addr <= row_addr + KtAddrW'(row_bytes);
+                row_addr   <= row_addr + KtAddrW'(row_bytes);
               end
             end
           end
@@ -221,15 +221,9 @@ module kt_dfts_read
 
   always_ff @(posedge clk) begin
     if (load) begin
-      rd.req_addr <= chunk_addr;
+      rd.req_addr  <= chunk_addr;
       rd.req_beats <= KtBeatsW'(chunk);
-      rd.req_route <= '{
-          tag: tag,
-          dst: KT_DST_SCRATCH,
-          tile: '0,
-          row: '0,
-          beat: 6'(wr_slot)
-      };
+      rd.req_route <= '{tag: tag, dst: KT_DST_SCRATCH, tile: '0, row: '0, beat: 6'(wr_slot)};
     end
   end
 
@@ -343,11 +337,11 @@ module kt_dfts_read
       v1 <= 1'b0;
       left <= 1'b0;
     end else begin
-      v1 <= read_en;
+      v1   <= read_en;
       left <= leave_slot;
       if (start || flush_done) begin
         rd_slot <= '0;
-        filled <= '0;
+        filled  <= '0;
       end else begin
         if (rsp_write) begin
           filled[rsp_slot] <= 1'b1;
@@ -370,10 +364,10 @@ module kt_dfts_read
   always_ff @(posedge clk) begin
     if (row_pop && !abort) begin
       point <= '0;
-      word <= row_head.word;
+      word  <= row_head.word;
     end else if (read_en) begin
       point <= point + 1'b1;
-      word <= word + 1'b1;
+      word  <= word + 1'b1;
     end
     if (read_en) begin
       word1 <= word;

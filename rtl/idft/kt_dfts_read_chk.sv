@@ -30,9 +30,7 @@ module kt_dfts_read_chk
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
-
-  a_response_in_buffer :
+  default disable iff (!rst_n); a_response_in_buffer :
   assert property (rsp_write |-> rsp_beat < 6'(Slots) && !filled[rsp_beat[SlotW-1:0]]);
 
   a_free_bound :
