@@ -41,7 +41,7 @@ module kt_dfts_pass
   // COLLECTOR
   // Passive tap of the SME link: mu16 of symbol 0 summed per DFT-s-OFDM layer,
   // and the erased (layer, symbol) pairs. The scheduler hold keeps every other
-  // job off the link from the last RE of the job until its pass is done.
+  // job off the link from the job's first RE until its pass is done.
   logic tap_take;
   logic tap_v;
   logic [KtTagW-1:0] tap_tag;
@@ -430,7 +430,7 @@ module kt_dfts_pass
   logic [BeatCountW-1:0] beats_of_tag[KtTags];
   logic beat_full;
 
-  assign discard = ctx.abort[result.tag];
+  assign discard = result.valid && ctx.abort[result.tag];
   assign beat_full = point[1:0] == 2'd3;
   assign result.ready = discard || (params_done && (!beat_full || beat_push_ready));
   assign take = result.valid && result.ready;
