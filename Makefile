@@ -58,7 +58,7 @@ lint-min:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt -f $(RTL_MIN_F) -f $(CHK_F) --top-module kt_mud
 	slang --top kt_mud -f $(RTL_MIN_F) -f $(CHK_F) $(SLANG_FLAGS)
 
-# The IDFT is not instantiated at the top yet, so it is linted on its own behind a flat-port wrapper.
+# The IDFT is also linted on its own behind a flat-port wrapper, as its unit test builds it.
 lint-idft:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt $(IDFT_UNIT_DIR)/lint.vlt $(IDFT_SOURCES) \
 	    $(IDFT_UNIT_DIR)/idft_lint_top.sv --top-module idft_lint_top
