@@ -76,6 +76,11 @@ module kt_bp_sched_chk
     input logic               step_fifo_ready,
     input logic               sme_fifo_push,
     input logic               sme_fifo_ready,
+    input logic               pass_wait,
+    input logic [ KtTagW-1:0] pass_wait_tag,
+    input logic               pass_block,
+    input logic               feed_start,
+    input logic [ KtTagW-1:0] feed_tag,
     input logic [ KtTags-1:0] busy_tag
 );
 
@@ -151,13 +156,14 @@ module kt_bp_sched_chk
   a_oldest_step_finds_entry :
   assert property (step_needed && !step_skip && step_at_feed && step_base_ready |-> entry_free);
 
-  // The feed waits only for the inverse of its own subcarrier.
+  // The feed waits only for the inverse of its own subcarrier, or behind a transform pass.
   a_feed_starts :
   assert property (feed_candidate && !feed_busy && !feed_drop |=> feed_busy);
 
   a_feed_waits_on_inverse :
   assert property (!feed_busy && slot_valid[feed_slot] && slot_decided[feed_slot] &&
-                   !feed_candidate |-> !slot_stepped[feed_slot] || slot_owed[feed_slot]);
+                   !feed_candidate |-> !slot_stepped[feed_slot] || slot_owed[feed_slot] ||
+                   pass_block);
 
   a_drop_released :
   assert property (feed_candidate && !feed_busy && feed_drop && feed_idle_out |-> free_event);
@@ -183,6 +189,16 @@ module kt_bp_sched_chk
 
   c_sme_stalled :
   cover property (sme_valid && !sme_ready);
+
+  // TRANSFORM PASS HOLD
+  a_hold_keeps_job :
+  assert property (feed_start && pass_wait |-> feed_tag == pass_wait_tag);
+
+  a_hold_blocks_only_others :
+  assert property (pass_block |-> pass_wait && feed_tag != pass_wait_tag);
+
+  c_hold_blocks :
+  cover property (pass_block);
 
   c_promotion :
   cover property (step_fail);

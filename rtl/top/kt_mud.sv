@@ -91,6 +91,8 @@ module kt_mud
   kt_rd_if #(.DataW(KtChnDataW)) rd_desc ();
   kt_rd_if #(.DataW(KtChnDataW)) rd_chn_tile ();
   kt_rd_if #(.DataW(KtChnDataW)) rd_chn ();
+  kt_rd_if #(.DataW(KtSmpDataW)) rd_smp_tile ();
+  kt_rd_if #(.DataW(KtSmpDataW)) rd_scratch ();
   kt_rd_if #(.DataW(KtSmpDataW)) rd_smp ();
   kt_wr_if wr_link ();
   kt_tile_if tile_link ();
@@ -102,8 +104,12 @@ module kt_mud
   kt_mat_if #(.InfoT(kt_step_rsp_t)) step_rsp ();
   kt_mat_if #(.InfoT(kt_eq_info_t)) sme_link ();
   kt_re_if re_link ();
+  kt_re_if re_pass ();
+  kt_re_if demap_in_link ();
   kt_llr_if llr_link ();
   kt_stat_if stat_link ();
+  kt_dfts_if dfts_link ();
+  kt_hold_if hold_link ();
 
   // tokens held per job tag, by unit
   logic [KtTags-1:0] busy_fetch;
@@ -114,14 +120,15 @@ module kt_mud
   logic [KtTags-1:0] busy_sched;
   logic [KtTags-1:0] busy_sme;
   logic [KtTags-1:0] busy_demap;
+  logic [KtTags-1:0] busy_pass;
   logic [KtTags-1:0] pipe_busy;
 
   assign pipe_busy = busy_fetch | busy_chn | busy_smp | busy_ingress | busy_gram | busy_sched | busy_sme |
-      busy_demap;
+      busy_demap | busy_pass;
 
   // REGISTERS AND JOB QUEUE
   kt_regs #(
-      .HasIdft    (1'b0),
+      .HasIdft    (KT_HAS_IDFT),
       .HasPrecoder(1'b0),
       .GramLanes  (KT_GRAM_LANES)
   ) u_regs (
@@ -141,7 +148,7 @@ module kt_mud
   );
 
   kt_job_queue #(
-      .HasIdft    (1'b0),
+      .HasIdft    (KT_HAS_IDFT),
       .HasPrecoder(1'b0)
   ) u_job_queue (
       .clk        (clk),
@@ -167,7 +174,7 @@ module kt_mud
       .job     (fetch_job.dst),
       .tile    (tile_link.src),
       .chn_rd  (rd_chn_tile.requester),
-      .smp_rd  (rd_smp.requester),
+      .smp_rd  (rd_smp_tile.requester),
       .busy_tag(busy_fetch)
   );
 
@@ -266,7 +273,7 @@ module kt_mud
       .ctx     (ctx_link.user),
       .tile    (tile_link.dst),
       .chn_rsp (rd_chn_tile.sink),
-      .smp_rsp (rd_smp.sink),
+      .smp_rsp (rd_smp_tile.sink),
       .sc      (sc_link.src),
       .err     (err_ingress.src),
       .busy_tag(busy_ingress)
@@ -284,17 +291,20 @@ module kt_mud
   );
 
   // SCHEDULER, CHOLESKY AND SMALL-MATRIX ENGINES
-  kt_bp_sched u_bp_sched (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .ctx     (ctx_link.user),
-      .gram    (gram_link.dst),
-      .chol_req(chol_req.src),
-      .chol_rsp(chol_rsp.dst),
-      .step_req(step_req.src),
-      .step_rsp(step_rsp.dst),
-      .sme     (sme_link.src),
-      .busy_tag(busy_sched)
+  kt_bp_sched #(
+      .HasIdft(KT_HAS_IDFT)
+  ) u_bp_sched (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctx      (ctx_link.user),
+      .gram     (gram_link.dst),
+      .chol_req (chol_req.src),
+      .chol_rsp (chol_rsp.dst),
+      .step_req (step_req.src),
+      .step_rsp (step_rsp.dst),
+      .sme      (sme_link.src),
+      .pass_hold(hold_link.sched),
+      .busy_tag (busy_sched)
   );
 
   kt_sme_step u_sme_step (
@@ -322,6 +332,66 @@ module kt_mud
       .busy_tag(busy_sme)
   );
 
+  // TRANSFORM PASS
+  if (KT_HAS_IDFT) begin : g_idft
+    kt_dfts_pass u_dfts_pass (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .ctx     (ctx_link.user),
+        .tap     (re_link.mon),
+        .llr_tap (llr_link.mon),
+        .link    (dfts_link.pass),
+        .rd      (rd_scratch.client),
+        .out     (re_pass.src),
+        .hold    (hold_link.pass),
+        .busy_tag(busy_pass)
+    );
+
+    kt_dfts_mux u_dfts_mux (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .pass (re_pass.dst),
+        .sme  (re_link.dst),
+        .out  (demap_in_link.src)
+    );
+
+    kt_rd_arb #(
+        .FirstPriority(1'b1)
+    ) u_smp_arb (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .first (rd_scratch.manager),
+        .second(rd_smp_tile.manager),
+        .merged(rd_smp.client)
+    );
+  end else begin : g_no_idft
+    assign busy_pass = '0;
+    assign hold_link.done_valid = 1'b0;
+    assign hold_link.done_tag = '0;
+    assign dfts_link.sinr_valid = 1'b0;
+    assign dfts_link.sinr_tag = '0;
+    assign dfts_link.sinr_layer = '0;
+    assign dfts_link.sinr_rho = '0;
+
+    assign demap_in_link.valid = re_link.valid;
+    assign demap_in_link.tag = re_link.tag;
+    assign demap_in_link.sc = re_link.sc;
+    assign demap_in_link.symbol = re_link.symbol;
+    assign demap_in_link.job_last = re_link.job_last;
+    assign demap_in_link.transform = re_link.transform;
+    assign demap_in_link.lane = re_link.lane;
+    assign re_link.ready = demap_in_link.ready;
+
+    assign rd_smp.req_valid = rd_smp_tile.req_valid;
+    assign rd_smp.req_addr = rd_smp_tile.req_addr;
+    assign rd_smp.req_beats = rd_smp_tile.req_beats;
+    assign rd_smp.req_route = rd_smp_tile.req_route;
+    assign rd_smp_tile.req_ready = rd_smp.req_ready;
+    assign rd_smp_tile.rsp_valid = rd_smp.rsp_valid;
+    assign rd_smp_tile.rsp_data = rd_smp.rsp_data;
+    assign rd_smp_tile.rsp_route = rd_smp.rsp_route;
+  end
+
   // DEMAPPER AND PACKER
   kt_demap #(
       .HasIdft(KT_HAS_IDFT)
@@ -329,7 +399,7 @@ module kt_mud
       .clk     (clk),
       .rst_n   (rst_n),
       .ctx     (ctx_link.user),
-      .re      (re_link.dst),
+      .re      (demap_in_link.dst),
       .llr     (llr_link.src),
       .busy_tag(busy_demap)
   );
@@ -343,16 +413,6 @@ module kt_mud
   assign prec_link.line = '0;
   assign prec_link.last = 1'b0;
   assign prec_link.data = '0;
-
-  // transform pass link, tied off until the transform pass is connected
-  kt_dfts_if dfts_link ();
-  logic unused_fence;
-
-  assign dfts_link.sinr_valid = 1'b0;
-  assign dfts_link.sinr_tag = '0;
-  assign dfts_link.sinr_layer = '0;
-  assign dfts_link.sinr_rho = '0;
-  assign unused_fence = ^{dfts_link.fence_valid, dfts_link.fence_tag};
 
   kt_pack #(
       .HasIdft    (KT_HAS_IDFT),
