@@ -77,4 +77,20 @@ package kt_precoder_pkg;
     logic                   rb_last;
   } kt_prec_group_t;
 
+  // subcarrier 6 of an RB, k = 12 r + 6: k is 2 mod 4 and a multiple of 3
+  function automatic logic kt_prec_rb_center(input logic [KtScW-1:0] sc);
+    logic [2:0] even_bits;
+    logic [2:0] odd_bits;
+    logic signed [3:0] balance;
+    even_bits = '0;
+    odd_bits = '0;
+    for (int b = 0; b < KtScW; b += 2) begin
+      even_bits += 3'(sc[b]);
+      odd_bits += 3'(sc[b+1]);
+    end
+    balance = 4'(even_bits) - 4'(odd_bits);
+    return sc[1:0] == 2'b10 && (balance == 4'sd0 || balance == 4'sd3 || balance == -4'sd3
+        || balance == 4'sd6 || balance == -4'sd6);
+  endfunction
+
 endpackage

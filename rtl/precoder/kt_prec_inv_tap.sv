@@ -1,0 +1,83 @@
+// Inverse tap of the precoder export on the scheduler to small-matrix engine link.
+module kt_prec_inv_tap
+  import kt_pkg::*;
+  import kt_precoder_pkg::*;
+(
+    input  logic              clk,
+    input  logic              rst_n,
+           kt_ctx_if.user     ctx,
+           kt_mat_if.dst      up,
+           kt_mat_if.src      sme,
+           kt_mat_if.src      prec,
+    output logic              start,      // row 0 of an inverse taken by the precoder
+    output logic [KtTagW-1:0] start_tag,
+    output logic [ KtScW-1:0] start_sc
+);
+
+  logic [KtTagW-1:0] tag;
+  logic [ KtScW-1:0] sc;
+  logic [       4:0] layers;
+  logic         sme_taken;
+  logic         prec_taken;
+  logic         prec_open;  // rows 1 to U-1 of an inverse whose row 0 was taken
+  logic         want;
+  logic         sme_take;
+  logic         prec_take;
+  logic         row_last;
+
+  assign tag = up.info.gram.flags.tag;
+  assign sc = up.info.gram.flags.sc;
+  assign layers = up.info.gram.flags.layers;
+  assign row_last = KtPrecLayersW'(up.row) == layers - 1'b1;
+
+  // The choice is made on row 0 and kept for the other rows, so an abort in
+  // between never leaves the precoder with part of an inverse.
+  assign want = !up.is_mf && (prec_open
+      || (up.row == '0 && ctx.ctx[tag].precoder_en && kt_prec_rb_center(sc)
+      && !ctx.abort[tag]));
+
+  // FORK
+  assign sme.valid = up.valid && !sme_taken;
+  assign sme.info  = up.info;
+  assign sme.slot  = up.slot;
+  assign sme.is_mf = up.is_mf;
+  assign sme.row   = up.row;
+  assign sme.last  = up.last;
+  assign sme.data  = up.data;
+
+  assign prec.valid = up.valid && want && !prec_taken;
+  assign prec.info  = up.info;
+  assign prec.slot  = up.slot;
+  assign prec.is_mf = 1'b0;
+  assign prec.row   = up.row;
+  assign prec.last  = row_last;
+  assign prec.data  = up.data;
+
+  assign sme_take  = sme.valid && sme.ready;
+  assign prec_take = prec.valid && prec.ready;
+  assign up.ready  = rst_n && (sme_taken || sme.ready) && (!want || prec_taken || prec.ready);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sme_taken  <= 1'b0;
+      prec_taken <= 1'b0;
+      prec_open  <= 1'b0;
+    end else begin
+      if (up.valid && up.ready) begin
+        sme_taken  <= 1'b0;
+        prec_taken <= 1'b0;
+      end else begin
+        sme_taken  <= sme_taken || sme_take;
+        prec_taken <= prec_taken || prec_take;
+      end
+      if (prec_take) begin
+        prec_open <= !row_last;
+      end
+    end
+  end
+
+  assign start     = prec_take && up.row == '0;
+  assign start_tag = tag;
+  assign start_sc  = sc;
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/precoder/kt_prec_chan_tap.sv
+rtl/precoder/kt_prec_inv_tap.sv
