@@ -28,4 +28,6 @@ rtl/jobq/kt_job_queue.sv
 -f rtl/sme/kt_sme.f
 -f rtl/demap/kt_demap.f
 -f rtl/pack/kt_pack.f
+-f rtl/precoder/kt_precoder.f
+-f rtl/precoder/kt_prec_tap.f
 rtl/top/kt_mud.sv

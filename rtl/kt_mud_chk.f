@@ -7,6 +7,8 @@
 -f rtl/sme/kt_sme_chk.f
 -f rtl/demap/kt_demap_chk.f
 -f rtl/pack/kt_pack_chk.f
+-f rtl/precoder/kt_precoder_chk.f
+-f rtl/precoder/kt_prec_tap_chk.f
 rtl/regs/kt_regs_chk.sv
 rtl/regs/kt_regs_binds.sv
 rtl/jobq/kt_job_queue_chk.sv

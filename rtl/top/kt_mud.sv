@@ -94,12 +94,14 @@ module kt_mud
   kt_rd_if #(.DataW(KtSmpDataW)) rd_smp ();
   kt_wr_if wr_link ();
   kt_tile_if tile_link ();
+  kt_sc_if sc_ingress ();
   kt_sc_if sc_link ();
   kt_mat_if #(.InfoT(kt_gram_info_t)) gram_link ();
   kt_mat_if #(.InfoT(kt_gram_info_t)) chol_req ();
   kt_mat_if #(.InfoT(kt_eq_info_t)) chol_rsp ();
   kt_step_if step_req ();
   kt_mat_if #(.InfoT(kt_step_rsp_t)) step_rsp ();
+  kt_mat_if #(.InfoT(kt_eq_info_t)) sme_sched ();
   kt_mat_if #(.InfoT(kt_eq_info_t)) sme_link ();
   kt_re_if re_link ();
   kt_llr_if llr_link ();
@@ -114,10 +116,11 @@ module kt_mud
   logic [KtTags-1:0] busy_sched;
   logic [KtTags-1:0] busy_sme;
   logic [KtTags-1:0] busy_demap;
+  logic [KtTags-1:0] busy_precoder;
   logic [KtTags-1:0] pipe_busy;
 
   assign pipe_busy = busy_fetch | busy_chn | busy_smp | busy_ingress | busy_gram | busy_sched | busy_sme |
-      busy_demap;
+      busy_demap | busy_precoder;
 
   // REGISTERS AND JOB QUEUE
   kt_regs #(
@@ -267,7 +270,7 @@ module kt_mud
       .tile    (tile_link.dst),
       .chn_rsp (rd_chn_tile.sink),
       .smp_rsp (rd_smp.sink),
-      .sc      (sc_link.src),
+      .sc      (sc_ingress.src),
       .err     (err_ingress.src),
       .busy_tag(busy_ingress)
   );
@@ -293,7 +296,7 @@ module kt_mud
       .chol_rsp(chol_rsp.dst),
       .step_req(step_req.src),
       .step_rsp(step_rsp.dst),
-      .sme     (sme_link.src),
+      .sme     (sme_sched.src),
       .busy_tag(busy_sched)
   );
 
@@ -321,6 +324,80 @@ module kt_mud
       .stat    (stat_link.src),
       .busy_tag(busy_sme)
   );
+
+  // PRECODER EXPORT
+  // H and the inverse of subcarrier 6 of every RB are taken from the links
+  // into the Gram array and the small-matrix engine.
+  if (KT_HAS_PRECODER) begin : g_precoder
+    kt_sc_if prec_chan ();
+    kt_mat_if #(.InfoT(kt_eq_info_t)) prec_inv ();
+    kt_prec_if prec_line ();
+
+    logic              inv_start;
+    logic [KtTagW-1:0] inv_start_tag;
+    logic [ KtScW-1:0] inv_start_sc;
+    logic [KtTags-1:0] busy_tap;
+    logic [KtTags-1:0] busy_unit;
+
+    kt_prec_chan_tap u_chan_tap (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .ctx          (ctx_link.user),
+        .up           (sc_ingress.dst),
+        .gram         (sc_link.src),
+        .prec         (prec_chan.src),
+        .inv_start    (inv_start),
+        .inv_start_tag(inv_start_tag),
+        .inv_start_sc (inv_start_sc),
+        .busy_tag     (busy_tap)
+    );
+
+    kt_prec_inv_tap u_inv_tap (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .ctx      (ctx_link.user),
+        .up       (sme_sched.dst),
+        .sme      (sme_link.src),
+        .prec     (prec_inv.src),
+        .start    (inv_start),
+        .start_tag(inv_start_tag),
+        .start_sc (inv_start_sc)
+    );
+
+    kt_precoder u_precoder (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .chan    (prec_chan.dst),
+        .inv     (prec_inv.dst),
+        .out     (prec_line.src),
+        .drop_tag(ctx_link.abort),
+        .busy_tag(busy_unit)
+    );
+
+    // The packer has no precoder port yet, so every line is taken here.
+    assign prec_line.ready = 1'b1;
+
+    assign busy_precoder = busy_tap | busy_unit;
+  end else begin : g_no_precoder
+    assign sc_link.valid    = sc_ingress.valid;
+    assign sc_link.flags    = sc_ingress.flags;
+    assign sc_link.pair     = sc_ingress.pair;
+    assign sc_link.last     = sc_ingress.last;
+    assign sc_link.h        = sc_ingress.h;
+    assign sc_link.y        = sc_ingress.y;
+    assign sc_ingress.ready = sc_link.ready;
+
+    assign sme_link.valid  = sme_sched.valid;
+    assign sme_link.info   = sme_sched.info;
+    assign sme_link.slot   = sme_sched.slot;
+    assign sme_link.is_mf  = sme_sched.is_mf;
+    assign sme_link.row    = sme_sched.row;
+    assign sme_link.last   = sme_sched.last;
+    assign sme_link.data   = sme_sched.data;
+    assign sme_sched.ready = sme_link.ready;
+
+    assign busy_precoder = '0;
+  end
 
   // DEMAPPER AND PACKER
   kt_demap u_demap (
