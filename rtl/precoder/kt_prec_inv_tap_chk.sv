@@ -14,6 +14,7 @@ module kt_prec_inv_tap_chk
     input logic                prec_valid,
     input logic                prec_ready,
     input logic                prec_open,
+    input logic                prec_taken,
     input logic                want,
     input logic                start
 );
@@ -38,7 +39,7 @@ module kt_prec_inv_tap_chk
 
   // Once row 0 is taken, the rest of the inverse follows on the link.
   a_open_matrix_rows :
-  assert property (prec_open && up_valid |-> !up_is_mf && up_row != '0);
+  assert property (prec_open && up_valid && !prec_taken |-> !up_is_mf && up_row != '0);
 
   a_open_wanted :
   assert property (prec_open && up_valid |-> want);

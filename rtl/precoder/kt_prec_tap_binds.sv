@@ -45,6 +45,7 @@ bind kt_prec_inv_tap kt_prec_inv_tap_chk u_prec_inv_tap_chk (
     .prec_valid(prec.valid),
     .prec_ready(prec.ready),
     .prec_open (prec_open),
+    .prec_taken(prec_taken),
     .want      (want),
     .start     (start)
 );
