@@ -106,6 +106,7 @@ module kt_mud
   kt_re_if re_link ();
   kt_llr_if llr_link ();
   kt_stat_if stat_link ();
+  kt_prec_if prec_link ();
 
   // tokens held per job tag, by unit
   logic [KtTags-1:0] busy_fetch;
@@ -125,7 +126,7 @@ module kt_mud
   // REGISTERS AND JOB QUEUE
   kt_regs #(
       .HasIdft    (1'b0),
-      .HasPrecoder(1'b0),
+      .HasPrecoder(KT_HAS_PRECODER),
       .GramLanes  (KT_GRAM_LANES)
   ) u_regs (
       .clk        (clk),
@@ -145,7 +146,7 @@ module kt_mud
 
   kt_job_queue #(
       .HasIdft    (1'b0),
-      .HasPrecoder(1'b0)
+      .HasPrecoder(KT_HAS_PRECODER)
   ) u_job_queue (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -331,7 +332,6 @@ module kt_mud
   if (KT_HAS_PRECODER) begin : g_precoder
     kt_sc_if prec_chan ();
     kt_mat_if #(.InfoT(kt_eq_info_t)) prec_inv ();
-    kt_prec_if prec_line ();
 
     logic              inv_start;
     logic [KtTagW-1:0] inv_start_tag;
@@ -369,13 +369,10 @@ module kt_mud
         .rst_n   (rst_n),
         .chan    (prec_chan.dst),
         .inv     (prec_inv.dst),
-        .out     (prec_line.src),
+        .out     (prec_link.src),
         .drop_tag(ctx_link.abort),
         .busy_tag(busy_unit)
     );
-
-    // The packer has no precoder port yet, so every line is taken here.
-    assign prec_line.ready = 1'b1;
 
     assign busy_precoder = busy_tap | busy_unit;
   end else begin : g_no_precoder
@@ -396,6 +393,13 @@ module kt_mud
     assign sme_link.data   = sme_sched.data;
     assign sme_sched.ready = sme_link.ready;
 
+    assign prec_link.valid = 1'b0;
+    assign prec_link.tag   = '0;
+    assign prec_link.rb    = '0;
+    assign prec_link.line  = '0;
+    assign prec_link.last  = 1'b0;
+    assign prec_link.data  = '0;
+
     assign busy_precoder = '0;
   end
 
@@ -408,16 +412,6 @@ module kt_mud
       .llr     (llr_link.src),
       .busy_tag(busy_demap)
   );
-
-  // precoder lines, tied off until the precoder export is connected
-  kt_prec_if prec_link ();
-
-  assign prec_link.valid = 1'b0;
-  assign prec_link.tag = '0;
-  assign prec_link.rb = '0;
-  assign prec_link.line = '0;
-  assign prec_link.last = 1'b0;
-  assign prec_link.data = '0;
 
   kt_pack #(
       .HasPrecoder(KT_HAS_PRECODER)
