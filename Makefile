@@ -64,7 +64,7 @@ lint-idft:
 	    $(IDFT_UNIT_DIR)/idft_lint_top.sv --top-module idft_lint_top
 	slang --top idft_lint_top $(IDFT_SOURCES) $(IDFT_UNIT_DIR)/idft_lint_top.sv $(SLANG_FLAGS)
 
-# The precoder export is not instantiated at the top yet either, and is linted the same way.
+# The precoder export is also linted on its own, as in its unit test.
 lint-precoder:
 	$(VERILATOR) --lint-only -Wall rtl/lint.vlt $(PRECODER_UNIT_DIR)/lint.vlt $(PRECODER_SOURCES) \
 	    $(PRECODER_UNIT_DIR)/precoder_lint_top.sv --top-module precoder_lint_top

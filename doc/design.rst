@@ -11,12 +11,15 @@ The block is a chain of units joined by SystemVerilog interfaces with modports. 
    chn AXI <-- kt_dma_rd <-- kt_rd_arb <-- kt_tile_fetch --tile--> kt_ingress
    smp AXI <-- kt_dma_rd <---------------------'                  |  ^ beats
                  '------------------------------------------------'  |
-   kt_ingress --sc--> kt_gram --mat--> kt_bp_sched <--> kt_chol
-                                           | ^
-                                 mat, step | | step results
-                                           v |
-                                        kt_sme --re--> kt_demap --llr--> kt_pack --> kt_dma_wr --> wr AXI
-                                           '-------------stat---------------^
+   kt_ingress --sc--+--> kt_gram --mat--> kt_bp_sched <--> kt_chol
+                    |                       |  ^
+                    | H                 mat |  | step results
+                    v                       |  |
+               kt_precoder <------X---------+  |
+                    |                       v  |
+                    |                     kt_sme --re--> kt_demap --llr--> kt_pack --> kt_dma_wr --> wr AXI
+                    |                       '-------------stat---------------^  ^
+                    '------------------------------prec-------------------------'
 
 Units
 -----
@@ -57,7 +60,9 @@ Units
    * - ``kt_idft``
      - transform-precoding IDFT of one (layer, symbol) row, every NR DFT-s-OFDM length up to 3,240 points. Built and unit-tested, not yet instantiated in ``kt_mud``
    * - ``kt_precoder``
-     - precoder export: ``conj(H A^-1)`` of subcarrier 6 of every RB as a block of 64-byte lines. Built and unit-tested, not yet instantiated in ``kt_mud``
+     - precoder export: ``conj(H A^-1)`` of subcarrier 6 of every RB as a block of 64-byte lines
+   * - ``kt_prec_chan_tap``, ``kt_prec_inv_tap``
+     - copy H and the inverse of subcarrier 6 of every RB of a job with the export bit from the Gram and small-matrix links, and hand them to the precoder in pairs
 
 Links
 -----
@@ -121,8 +126,14 @@ All links are valid/ready handshakes unless stated otherwise, and every unit tha
    * - ``kt_done_if``
      - packer, job queue
      - one pulse per status record once its write response arrived, no ready
+   * - ``kt_sc_if`` (precoder)
+     - channel tap, precoder export
+     - as into the Gram array, subcarrier 6 of each RB only. Only the tag and subcarrier of ``flags`` are set
+   * - ``kt_mat_if`` (precoder)
+     - inverse tap, precoder export
+     - the U rows of X of subcarrier 6 of each RB as on the small-matrix link, ``last`` on row U-1, no Y rows
    * - ``kt_prec_if``
-     - precoder export, packer (not yet connected)
+     - precoder export, packer
      - the lines of each RB's precoder block in order, header line 0 first, with tag, RB index and ``last`` on the block's final line
 
 Busy and draining
@@ -368,7 +379,7 @@ The IDFT of the C++ model in ``dv/model`` is written separately from the same te
 Precoder export
 ~~~~~~~~~~~~~~~
 
-``kt_precoder`` forms the weights of ``doc/arithmetic.rst`` ("Precoder export") for subcarrier 6 of every RB and emits the RB's block as it lies in memory, one 64-byte line per beat. The packer will write line n of RB r at ``PRECODER_ADDR + r (64 + 4 B U) + 64 n``. The unit is built and unit-tested on its own, and the links that feed it are not connected yet.
+``kt_precoder`` forms the weights of ``doc/arithmetic.rst`` ("Precoder export") for subcarrier 6 of every RB and emits the RB's block as it lies in memory, one 64-byte line per beat. The packer writes line n of RB r at ``PRECODER_ADDR + r (64 + 4 B U) + 64 n``. Two taps feed it at the top level, and ``KT_HAS_PRECODER = 0`` removes the taps and the unit, so the two links run straight through and the packer's precoder port is tied off.
 
 .. list-table::
    :header-rows: 1
@@ -396,6 +407,14 @@ Precoder export
      - one bit per tag, high while any beat, row or line of that job is inside the unit
 
 Both links must deliver the RBs in the same order, because the unit pairs them by arrival. The checker asserts that the two halves of every RB carry the same tag and subcarrier, that the subcarrier is 12 r + 6, and that rows and pairs arrive in order. ``chan.ready`` and ``inv.ready`` are low while ``rst_n`` is low.
+
+Two taps at the top level feed the unit and keep this order:
+
+- ``kt_prec_chan_tap`` sits on the link from ingress to the Gram array. For a job with the export bit it copies every beat of subcarrier 12 r + 6 into a buffer of 128 beats (four RBs at 64 antennas, a ``kt_fifo`` of 1,044-bit words on a two-port RAM) through one register stage, and the Gram array takes the beat as before. The link moves on only when both have taken a copied beat, and a side that has taken it lowers its own valid, so neither side sees a beat withdrawn. The link stalls only while the buffer is full.
+- ``kt_prec_inv_tap`` sits on the link from the scheduler to the small-matrix engine in the same way. It passes the U rows of X of the same subcarriers with ``last`` on row U-1 and leaves out the Y rows. It decides on row 0 (export bit, subcarrier 12 r + 6, job not aborted) and keeps that decision for the other rows, so the unit never receives part of an inverse.
+- When the unit takes row 0 of an inverse, its tag and subcarrier enter a four-place key queue in the channel tap. The channel at the head of the buffer is sent only when its own key is at the front of the queue, and the key leaves with the channel's last beat. A head channel is dropped when another key is at the front, because inverses arrive in channel order and its own can no longer come, or when its job is aborted and the queue is empty.
+
+The key queue is needed because a job aborted between the two taps leaves channels without an inverse, and the unit would pair the next job's inverse with such a channel. The abort bit stays set while the channel tap holds a channel of the job, because the tap's busy bit keeps the context. An inverse taken in the cycle before its job is aborted has its key queued by the time the channel tap looks at the abort, so its channel is sent and not dropped. The busy bits of the channel tap and of the unit go into ``pipe_busy``, and ``drop_tag`` is the abort bit of the context table.
 
 The unit has two RB slots, each with its own single-port RAMs: a channel RAM of 32 words of 1,024 bits (one antenna pair, all layers) and an inverse RAM of 16 rows of 576 bits. The links fill one slot while the other is computed, each link with its own slot pointer, and a slot is freed once the last line of its block has entered the output FIFO. Beats are registered before they are written, so no port drives a RAM pin.
 

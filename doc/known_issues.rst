@@ -8,13 +8,14 @@ Failing tests
 
 - Test ``model_idft_saturation`` fails: the IDFT misses the error bound of ``doc/arithmetic.rst`` on full-scale inputs whose corners add up in phase at one output. That output saturates at about 1.27 x 32,767 sqrt(M), every buffer then rounds at a step set by this peak, and the error of the other outputs reaches up to 2.2 times the RMS limit and 2.5 times the peak limit at 23 of the 53 lengths. The design gives the same outputs as the C++ model on such inputs (``make test-idft``), so the bound as written does not hold for every input, and the specification has yet to restrict it or change the stages.
 - Test ``top_promotion_rate`` fails: a 24-RB job at 64 antennas and 8 layers with every step promoted takes 12,762 cycles against 12,284 in exact mode (3.9% more), and the test allows 1% more. A promoted subcarrier needs 34 window words at 8 layers (14 for the feed, 10 each for the step and the Cholesky request) against 24 in exact mode, and the step engine adds about 90 cycles ahead of every promoted Cholesky request. On the full carrier full promotion costs 0.6% (``make perf``: 122,262 cycles against 121,525 in exact mode), so the loss is at the start and end of a short job.
+- Test ``top_errors`` fails until the precoder tests are merged: the export is now built in the default build, so its ``UNSUPPORTED`` case runs, while this test still gives that job no block buffer and the model still marks every export descriptor ``UNSUPPORTED``. The job's blocks land outside every output buffer.
+- Test ``top_regs_fields`` fails until the tests follow the build: it expects ``CAPS`` bits 3:0 to read ``0xC``, and the default build now sets bit 1.
 
 Missing features
 ----------------
 
 - The transform-precoding IDFT ``kt_idft`` is built and unit-tested (``make test-idft``) but not wired to the top level. The scratch path, the transform pass and the averaged SINR are not built, so a DFT-s-OFDM layer still completes with ``UNSUPPORTED``, and ``KT_HAS_IDFT`` does not yet change the build.
-- The precoder export ``kt_precoder`` is built and unit-tested (``make test-precoder``) but not wired to the top level. H and the inverse of subcarrier 6 are not taken from ingress and the scheduler, and the packer does not write the blocks. A descriptor that asks for the export still completes with ``UNSUPPORTED``, and ``KT_HAS_PRECODER`` does not yet change the build.
-- Because the IDFT and the precoder export do not run at the top level, ``make coverage`` and ``make formal`` are make targets outside ``.ci/run``, which runs lint, elab, the mutants and the tests.
+- Because the IDFT does not run at the top level, ``make coverage`` and ``make formal`` are make targets outside ``.ci/run``, which runs lint, elab, the mutants and the tests.
 
 Targets not met or not measured
 -------------------------------
@@ -75,7 +76,7 @@ Setup slack of the synthesized netlist
      - -178 ps
      - Partial products of a demapper lane, behind the fan-out of a distance bit.
 
-Synthesis trades spare time for area, so it builds slow ripple adders wherever its estimate still meets the clock, and the netlist figures of the smaller misses move by 100 ps or more from run to run. The IDFT and the precoder export are not in ``kt_mud.f`` and are synthesized alone (see below).
+Synthesis trades spare time for area, so it builds slow ripple adders wherever its estimate still meets the clock, and the netlist figures of the smaller misses move by 100 ps or more from run to run. The IDFT is not in ``kt_mud.f`` and is synthesized alone (see below). The precoder export was synthesized alone before it joined ``kt_mud.f``, and the full design has not been synthesized with it.
 
 Weaknesses
 ----------
@@ -105,7 +106,7 @@ Weaknesses
 - The specification does not say which code, detail and address the error log entry of a failed status write holds, or whether such a record counts for ``DONE`` and ``JOBS_DONE``. The block logs ``WRITE_ERROR`` with detail 1 (SLVERR) or 3 (timeout) and the status address, and sets neither ``DONE`` nor ``JOBS_DONE``. ``top_status_fail`` checks the job ID, one entry, ``FATAL``, ``ERRLOG``, the halt and the resume, and accepts either answer on the open points.
 - ``top_irq_race`` finds the edge that sets ``DONE`` from the first cycle in which ``irq`` is high, because the specification has ``irq`` follow ``IRQ_STATUS``. A registered ``irq`` would shift the test's W1C write by one edge.
 - ``top_rlast`` turns off the RLAST assertion of the read-port checkers for its whole run, because the memory model breaks RLAST on purpose. The count of planted faults that reached the port is checked instead.
-- The minimal build does not yet differ from the default build in logic, because ``KT_HAS_IDFT`` and ``KT_HAS_PRECODER`` change nothing yet, so ``top_min_regs`` exercises the same registers and one small job with the minimal build's parameters.
+- ``KT_HAS_IDFT`` does not yet change the build. ``KT_HAS_PRECODER = 0`` removes the precoder export and its taps, so the minimal build differs from the default build only there.
 - The top-level testbench matches write bursts to jobs at the address handshake, so write data that arrives before its address is not attributed, and "status after all write responses" is checked at the status address only.
 - The IDFT keeps a ping-pong pair of 3,240 x 36-bit banks in each of its four stages and in its output buffer, 1.17 Mbit in all against the 210 kbit of the architecture, because every stage reads a whole transform in its own order. A smaller unit would run the stages one after another, in place, on one frame buffer while the other buffer drains the previous transform and fills with the next one. Nothing of this is built. It would take:
 
@@ -122,13 +123,16 @@ Weaknesses
 - The IDFT error bound is held against ``numpy.fft`` on 96 transforms of one seed (``make test-idft``) and against a direct double-precision transform on seven kinds of input at every length (``make test-model_selftest``). The IDFT has no formal proof.
 - The inputs that ``idft_cases.py`` draws cannot tell a padding stage with g = 0 from one with g = 1, because the two differ only when the stage before leaves no headroom. Of the concentrated and saturating transforms that the C++ model adds to ``make test-idft``, one (M = 900) tells them apart.
 - The top-level testbench links the IDFT of the C++ model but does not call it, because the transform pass is not built.
-- The precoder export drops the lines of an aborted job at its output, but still computes the job's RBs. It pairs the channel and the inverse of an RB by arrival order, so a unit upstream that drops one half of an aborted job's RB and not the other would pair the wrong halves (the checker's ``a_same_subcarrier`` fires). The wiring must deliver both halves of every RB or neither, or the unit must match them by tag and subcarrier.
+- The precoder export drops the lines of an aborted job at its output, but still computes the job's RBs whose channel and inverse both reached it.
+- The channel tap buffers 128 beats of 1,044 bits (about 134 kbit in a two-port RAM, not counted in the architecture's RAM table). It keeps all 16 layers of a beat, so at 8 layers half of every word is zero.
+- The taps decide on the link's beat in the cycle it is offered (context lookup by tag, the test for subcarrier 12 r + 6 and the abort bit), and the ready of the ingress and scheduler links now passes through them. These paths have not been synthesized or timed.
+- Of the channel tap's two drop rules, only the drop of an aborted job's channel with no inverse waiting has been seen in a run, of ``top_errors`` with the export bit set on every job, which is not a committed test. The drop of a channel while the key of a later inverse waits (cover point ``c_drop_behind_inverse``) needs an abort that falls while the precoder still waits for the channel of an earlier RB of the job, and it was not seen in that run.
 - The precoder's shared exponent comes from the bound ``(A^-1)_ii`` on every column, not from the largest weight, so a column spread evenly over 64 antennas uses about 12 of the 16 bits. One exponent per RB also leaves the strong layers' columns with fewer bits than the weak layer's at a large power spread.
 - The precoder's error bound is a first-order bound and is claimed only where ``kappa^1.5 U 2^-14.5 <= 1/8``. Of the 90 drawn blocks of ``make test-precoder``, 9 (square 16-antenna channels and identical users) are outside that range and are held bit-exact only.
 - The precoder test takes X as the correctly rounded inverse of A' in most RBs. Only 12 RBs take the Cholesky engine's inverse (from the C++ model), and for those the error is measured (at most 0.30 of the bound on 9 of them) but no bound is stated.
 - The precoder reads the lower triangle of X from the full rows that the link delivers. This equals the specification's ``conj(X_ij)`` for every value of the symmetric 18-bit format, and would differ only for a component of -2^17, which no unit produces.
 - The precoder has 32 complex MAC lanes, against about 16 in the architecture, because (64, 16) needs 16,384 complex MACs per RB within 984 cycles. At eight layers or fewer half of them are idle.
-- Synthesized alone, the precoder meets the clock before placement with 61.5 ps to spare, but the synthesis tool's layout estimate leaves only 10 ps. It has not been laid out, and it is not in ``kt_mud.f``, so ``make elab`` and the full-design ``make synth`` do not cover it (its elaboration check passes when run on its own). Its slot RAMs are 32 and 16 words deep, so they fill only part of each 64-word macro (154 macros, 8,691 um^2).
+- Synthesized alone, the precoder meets the clock before placement with 61.5 ps to spare, but the synthesis tool's layout estimate leaves only 10 ps. It has not been laid out, and the full-design ``make synth`` has not been run since it joined ``kt_mud.f``. Its slot RAMs are 32 and 16 words deep, so they fill only part of each 64-word macro (154 macros, 8,691 um^2).
 - The precoder export has no formal proof.
 - The C++ model forms the precoder block of one RB from the stage outputs of its subcarrier 6 (``kt_model_precoder``), but the job model does not call it yet. A precoder descriptor completes with ``UNSUPPORTED`` in the model as in the design, and the top-level testbench has no expected precoder blocks.
 - The precoder error bound of ``doc/arithmetic.rst`` is claimed only where ``kappa^1.5 U 2^-14.5 <= 1/8``. After a loading of 2^-8 the 34 ``LOADED`` RBs of ``make test-model_selftest`` (identical layers without noise) have kappa from 170 to several hundred, so none of them is inside the claim. Their weights are held only against the float value of their own inverse, with the hn and output terms of the bound.
