@@ -3,7 +3,7 @@ module kt_prec_chan_tap
   import kt_pkg::*;
   import kt_precoder_pkg::*;
 #(
-    parameter int Beats = 128  // held channel beats, 32 per RB at 64 antennas
+    parameter int Beats = 256  // held channel beats, 32 per RB at 64 antennas
 ) (
     input  logic                    clk,
     input  logic                    rst_n,

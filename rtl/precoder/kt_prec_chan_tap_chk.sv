@@ -2,7 +2,7 @@
 module kt_prec_chan_tap_chk
   import kt_pkg::*;
 #(
-    parameter int Beats = 128,
+    parameter int Beats = 256,
     localparam int CountW = $clog2(Beats + 1)
 ) (
     input logic                  clk,
@@ -17,6 +17,8 @@ module kt_prec_chan_tap_chk
     input logic                  gram_last,
     input logic                  want,
     input logic                  hold_take,
+    input logic                  hold_taken,
+    input logic                  hold_ready,
     input logic                  stage_valid,
     input logic                  fifo_in_ready,
     input logic [    CountW-1:0] fifo_count,
@@ -117,6 +119,31 @@ module kt_prec_chan_tap_chk
 
   c_send_stall :
   cover property (prec_valid && !prec_ready);
+
+  // BUFFER USE
+  // The peak fill and the cycles in which the tap held the link are printed at
+  // the end of the run, so that the buffer depth can be checked against a slot.
+  int unsigned     peak_fill;
+  longint unsigned held_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      peak_fill   <= 0;
+      held_cycles <= 0;
+    end else begin
+      if (32'(fifo_count) + 32'(stage_valid) > peak_fill) begin
+        peak_fill <= 32'(fifo_count) + 32'(stage_valid);
+      end
+      if (up_valid && want && !hold_taken && !hold_ready) begin
+        held_cycles <= held_cycles + 1;
+      end
+    end
+  end
+
+  final begin
+    $display("[prec] channel tap: buffer peak %0d of %0d beats, link held %0d cycles", peak_fill, Beats,
+             held_cycles);
+  end
 
   logic unused_sc;
   assign unused_sc = ^head_sc;

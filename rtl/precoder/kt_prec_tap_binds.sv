@@ -14,6 +14,8 @@ bind kt_prec_chan_tap kt_prec_chan_tap_chk #(
     .gram_last    (gram.last),
     .want         (want),
     .hold_take    (hold_take),
+    .hold_taken   (hold_taken),
+    .hold_ready   (hold_ready),
     .stage_valid  (stage_valid),
     .fifo_in_ready(fifo_in_ready),
     .fifo_count   (fifo_count),
