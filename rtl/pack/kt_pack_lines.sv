@@ -17,9 +17,9 @@ module kt_pack_lines
     input  logic [     KtAddrW-1:0] in_addr,
     input  logic [   KtWrDataW-1:0] in_data,
     input  logic [PackGranules-1:0] in_granules,
-    input  logic                    in_first,  // first line of a stream, opens a burst
-    input  logic                    in_final,  // last line of a stream, closes its burst
-    input  logic                    in_mark,   // returned with the line's data beat
+    input  logic                    in_first,     // first line of a stream, opens a burst
+    input  logic                    in_final,     // last line of a stream, closes its burst
+    input  logic                    in_mark,      // returned with the line's data beat
 
     // BURST REQUESTS
     output logic                run_valid,
@@ -36,7 +36,7 @@ module kt_pack_lines
     output logic                    data_mark,
     input  logic                    data_pop,
 
-    // OLDEST LINE HELD
+    // OLDEST LINE OR BURST HELD
     output logic              held_valid,
     output logic [KtTagW-1:0] held_tag
 );
@@ -63,17 +63,17 @@ module kt_pack_lines
   // by an aborted job is abandoned, and its lines are dropped below. Its tag may
   // be reused before the queue sees it aborted, so a first line always opens a
   // new burst.
-  logic                open_q;
-  logic [  KtTagW-1:0] open_tag_q;
-  logic [ KtAddrW-1:0] open_addr_q;
-  logic [    LenW-1:0] open_len_q;
-  logic                open_live;
-  logic                push;
-  logic                close;
-  logic [    LenW-1:0] len_new;
-  burst_t              burst_new;
-  logic                line_push_ready;
-  logic                burst_push_ready;
+  logic                 open_q;
+  logic   [ KtTagW-1:0] open_tag_q;
+  logic   [KtAddrW-1:0] open_addr_q;
+  logic   [   LenW-1:0] open_len_q;
+  logic                 open_live;
+  logic                 push;
+  logic                 close;
+  logic   [   LenW-1:0] len_new;
+  burst_t               burst_new;
+  logic                 line_push_ready;
+  logic                 burst_push_ready;
 
   assign open_live = open_q && !in_first && !abort[open_tag_q] && (open_tag_q == in_tag);
   assign len_new = open_live ? open_len_q + 1'b1 : LenW'(1);
@@ -104,9 +104,9 @@ module kt_pack_lines
   // LINE QUEUE
   line_t line_new;
   line_t line_head;
-  logic  line_valid;
-  logic  line_drop;
-  logic  line_pop;
+  logic line_valid;
+  logic line_drop;
+  logic line_pop;
   logic [CountW-1:0] line_count;
 
   assign line_new = '{
@@ -136,8 +136,8 @@ module kt_pack_lines
   // It has as many places as the line queue, and every burst in it owns at
   // least one queued line, so a closing push always finds room.
   burst_t burst_head;
-  logic   burst_valid;
-  logic   burst_drop;
+  logic burst_valid;
+  logic burst_drop;
   logic [CountW-1:0] burst_count;
 
   kt_fifo #(
@@ -184,8 +184,10 @@ module kt_pack_lines
   assign data_last = line_head.close;
   assign data_mark = line_head.mark;
 
-  assign held_valid = line_valid;
-  assign held_tag = line_head.tag;
+  // A burst is dropped no later than its lines, but it is counted as held too,
+  // so that no burst of a job can outlive the job's abort.
+  assign held_valid = line_valid || burst_valid;
+  assign held_tag = line_valid ? line_head.tag : burst_head.tag;
 
   // the burst queue's room follows from the line queue's
   logic unused_counts;

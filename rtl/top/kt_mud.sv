@@ -404,7 +404,9 @@ module kt_mud
   end
 
   // DEMAPPER AND PACKER
-  kt_demap u_demap (
+  kt_demap #(
+      .HasIdft(KT_HAS_IDFT)
+  ) u_demap (
       .clk     (clk),
       .rst_n   (rst_n),
       .ctx     (ctx_link.user),
@@ -413,7 +415,18 @@ module kt_mud
       .busy_tag(busy_demap)
   );
 
+  // transform pass link, tied off until the transform pass is connected
+  kt_dfts_if dfts_link ();
+  logic unused_fence;
+
+  assign dfts_link.sinr_valid = 1'b0;
+  assign dfts_link.sinr_tag = '0;
+  assign dfts_link.sinr_layer = '0;
+  assign dfts_link.sinr_rho = '0;
+  assign unused_fence = ^{dfts_link.fence_valid, dfts_link.fence_tag};
+
   kt_pack #(
+      .HasIdft    (KT_HAS_IDFT),
       .HasPrecoder(KT_HAS_PRECODER)
   ) u_pack (
       .clk      (clk),
@@ -423,6 +436,7 @@ module kt_mud
       .llr      (llr_link.dst),
       .stat     (stat_link.dst),
       .prec     (prec_link.dst),
+      .dfts     (dfts_link.packer),
       .wr       (wr_link.client),
       .done     (done_link.src),
       .pipe_busy(pipe_busy)
