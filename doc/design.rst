@@ -423,7 +423,7 @@ Precoder export
      - the block's lines: line 0 is the header, lines 1 to B U / 16 hold 16 weights each
    * - ``drop_tag``
      - in
-     - one bit per tag, the job is aborted (``abort`` of the context table once wired)
+     - one bit per tag, the job is aborted (``abort`` of the context table)
    * - ``busy_tag``
      - out
      - one bit per tag, high while any beat, row or line of that job is inside the unit
@@ -436,7 +436,7 @@ Two taps at the top level feed the unit and keep this order:
 - ``kt_prec_inv_tap`` sits on the link from the scheduler to the small-matrix engine in the same way. It passes the U rows of X of the same subcarriers with ``last`` on row U-1 and leaves out the Y rows. It decides on row 0 (export bit, subcarrier 12 r + 6, job not aborted) and keeps that decision for the other rows, so the unit never receives part of an inverse.
 - When the unit takes row 0 of an inverse, its tag and subcarrier enter a four-place key queue in the channel tap. The channel at the head of the buffer is sent only when its own key is at the front of the queue, and the key leaves with the channel's last beat. A head channel is dropped when another key is at the front, because inverses arrive in channel order and its own can no longer come, or when its job is aborted and the queue is empty.
 
-A channel waits in the buffer from its tap until row 0 of its inverse reaches the unit. In that time the window (64 slots at up to 8 layers) and the Gram array's banks take in at most seven RBs after it, so eight RBs at 64 antennas keep the link from stalling. At 16 layers the window holds 32 slots and fewer RBs wait. A full buffer only holds the link until an inverse arrives, because every buffered channel's subcarrier is already past the tap.
+A channel waits in the buffer from its tap until row 0 of its inverse reaches the unit. In that time the window (64 slots at up to 8 layers) and the Gram array's banks hold about 70 subcarriers at most, so no more than seven RBs, its own included, have their channels in the buffer, and eight RBs at 64 antennas leave one to spare. At 16 layers the window holds 32 slots and fewer RBs wait. A full buffer only holds the link until an inverse arrives, because every buffered channel's subcarrier is already past the tap.
 
 The key queue is needed because a job aborted between the two taps leaves channels without an inverse, and the unit would pair the next job's inverse with such a channel. The abort bit stays set while the channel tap holds a channel of the job, because the tap's busy bit keeps the context. An inverse taken in the cycle before its job is aborted has its key queued by the time the channel tap looks at the abort, so its channel is sent and not dropped. The busy bits of the channel tap and of the unit go into ``pipe_busy``, and ``drop_tag`` is the abort bit of the context table.
 
