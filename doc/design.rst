@@ -433,12 +433,12 @@ Both links must deliver the RBs in the same order, because the unit pairs them b
 Two taps at the top level feed the unit and keep this order:
 
 - ``kt_prec_chan_tap`` sits on the link from ingress to the Gram array. For a job with the export bit it copies every beat of subcarrier 12 r + 6 into a buffer of 256 beats (eight RBs at 64 antennas, a ``kt_fifo`` of 1,044-bit words on a two-port RAM) through one register stage, and the Gram array takes the beat as before. The link moves on only when both have taken a copied beat, and a side that has taken it lowers its own valid, so neither side sees a beat withdrawn. The link stalls only while the buffer is full.
-- ``kt_prec_inv_tap`` sits on the link from the scheduler to the small-matrix engine in the same way. It passes the U rows of X of the same subcarriers with ``last`` on row U-1 and leaves out the Y rows. It decides on row 0 (export bit, subcarrier 12 r + 6, job not aborted) and keeps that decision for the other rows, so the unit never receives part of an inverse.
-- When the unit takes row 0 of an inverse, its tag and subcarrier enter a four-place key queue in the channel tap. The channel at the head of the buffer is sent only when its own key is at the front of the queue, and the key leaves with the channel's last beat. A head channel is dropped when another key is at the front, because inverses arrive in channel order and its own can no longer come, or when its job is aborted and the queue is empty.
+- ``kt_prec_inv_tap`` sits on the link from the scheduler to the small-matrix engine in the same way. It passes the U rows of X of the same subcarriers with ``last`` on row U-1 and leaves out the Y rows. It decides when row 0 is first offered (export bit, subcarrier 12 r + 6, job not aborted) and keeps that decision until the last row is taken, so an abort neither withdraws an offered row nor leaves the unit with part of an inverse.
+- When row 0 of an inverse is first offered to the unit, its tag and subcarrier enter a four-place key queue in the channel tap. The channel at the head of the buffer is sent only when its own key is at the front of the queue, and the key leaves with the channel's last beat. A head channel is dropped when another key is at the front, because inverses arrive in channel order and its own can no longer come, or when its job is aborted and the queue is empty.
 
 A channel waits in the buffer from its tap until row 0 of its inverse reaches the unit. In that time the window (64 slots at up to 8 layers) and the Gram array's banks hold about 70 subcarriers at most, so no more than seven RBs, its own included, have their channels in the buffer, and eight RBs at 64 antennas leave one to spare. At 16 layers the window holds 32 slots and fewer RBs wait. A full buffer only holds the link until an inverse arrives, because every buffered channel's subcarrier is already past the tap.
 
-The key queue is needed because a job aborted between the two taps leaves channels without an inverse, and the unit would pair the next job's inverse with such a channel. The abort bit stays set while the channel tap holds a channel of the job, because the tap's busy bit keeps the context. An inverse taken in the cycle before its job is aborted has its key queued by the time the channel tap looks at the abort, so its channel is sent and not dropped. The busy bits of the channel tap and of the unit go into ``pipe_busy``, and ``drop_tag`` is the abort bit of the context table.
+The key queue is needed because a job aborted between the two taps leaves channels without an inverse, and the unit would pair the next job's inverse with such a channel. The abort bit stays set while the channel tap holds a channel of the job, because the tap's busy bit keeps the context. An inverse offered in the cycle before its job is aborted has its key queued by the time the channel tap looks at the abort, so its channel is sent and not dropped, and the unit later drops the RB's lines by tag. The busy bits of the channel tap and of the unit go into ``pipe_busy``, and ``drop_tag`` is the abort bit of the context table.
 
 The unit has two RB slots, each with its own single-port RAMs: a channel RAM of 32 words of 1,024 bits (one antenna pair, all layers) and an inverse RAM of 16 rows of 576 bits. The links fill one slot while the other is computed, each link with its own slot pointer, and a slot is freed once the last line of its block has entered the output FIFO. Beats are registered before they are written, so no port drives a RAM pin.
 

@@ -11,7 +11,7 @@ module kt_prec_chan_tap
            kt_sc_if.dst             up,
            kt_sc_if.src             gram,
            kt_sc_if.src             prec,
-    input  logic                    inv_start,      // the precoder took row 0 of an inverse
+    input  logic                    inv_start,      // row 0 of an inverse offered to the precoder
     input  logic [      KtTagW-1:0] inv_start_tag,
     input  logic [       KtScW-1:0] inv_start_sc,
     output logic [      KtTags-1:0] busy_tag
@@ -125,7 +125,7 @@ module kt_prec_chan_tap
   );
 
   // INVERSE KEYS
-  // Keys of the inverses that the precoder has started, oldest first.
+  // Keys of the inverses offered to the precoder, oldest first.
   key_t                key_queue[KeyDepth];
   logic [KeyPtrW-1:0]  key_rd;
   logic [KeyPtrW-1:0]  key_wr;
@@ -161,9 +161,9 @@ module kt_prec_chan_tap
   // RELEASE
   // The inverses reach the precoder in the order of the channels, but a job
   // aborted between the two links leaves channels without an inverse. The head
-  // channel is sent only once its own inverse has started, so the precoder
-  // pairs them correctly. It is dropped when a later inverse has started, or
-  // when its job is aborted and no started inverse waits for it.
+  // channel is sent only once its own inverse has been offered, so the precoder
+  // pairs them correctly. It is dropped when a later inverse has been offered, or
+  // when its job is aborted and no offered inverse waits for it.
   typedef enum logic [1:0] {
     RELEASE_IDLE,
     RELEASE_SEND,

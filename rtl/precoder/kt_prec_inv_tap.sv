@@ -9,7 +9,7 @@ module kt_prec_inv_tap
            kt_mat_if.dst      up,
            kt_mat_if.src      sme,
            kt_mat_if.src      prec,
-    output logic              start,      // row 0 of an inverse taken by the precoder
+    output logic              start,      // row 0 of an inverse first offered to the precoder
     output logic [KtTagW-1:0] start_tag,
     output logic [ KtScW-1:0] start_sc
 );
@@ -20,6 +20,7 @@ module kt_prec_inv_tap
   logic         sme_taken;
   logic         prec_taken;
   logic         prec_open;  // rows 1 to U-1 of an inverse whose row 0 was taken
+  logic         row0_held;  // row 0 offered to the precoder and not yet taken
   logic         want;
   logic         sme_take;
   logic         prec_take;
@@ -30,9 +31,10 @@ module kt_prec_inv_tap
   assign layers = up.info.gram.flags.layers;
   assign row_last = KtPrecLayersW'(up.row) == layers - 1'b1;
 
-  // The choice is made on row 0 and kept for the other rows, so an abort in
-  // between never leaves the precoder with part of an inverse.
-  assign want = !up.is_mf && (prec_open
+  // The choice is made when row 0 is first offered and kept until the last
+  // row is taken, so an abort in between neither withdraws an offered row nor
+  // leaves the precoder with part of an inverse.
+  assign want = !up.is_mf && (prec_open || row0_held
       || (up.row == '0 && ctx.ctx[tag].precoder_en && kt_prec_rb_center(sc)
       && !ctx.abort[tag]));
 
@@ -62,6 +64,7 @@ module kt_prec_inv_tap
       sme_taken  <= 1'b0;
       prec_taken <= 1'b0;
       prec_open  <= 1'b0;
+      row0_held  <= 1'b0;
     end else begin
       if (up.valid && up.ready) begin
         sme_taken  <= 1'b0;
@@ -73,10 +76,11 @@ module kt_prec_inv_tap
       if (prec_take) begin
         prec_open <= !row_last;
       end
+      row0_held <= prec.valid && !prec.ready && up.row == '0;
     end
   end
 
-  assign start     = prec_take && up.row == '0;
+  assign start     = prec.valid && up.row == '0 && !row0_held;
   assign start_tag = tag;
   assign start_sc  = sc;
 

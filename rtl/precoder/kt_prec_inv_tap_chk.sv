@@ -15,6 +15,7 @@ module kt_prec_inv_tap_chk
     input logic                prec_ready,
     input logic                prec_open,
     input logic                prec_taken,
+    input logic                row0_held,
     input logic                want,
     input logic                start
 );
@@ -45,11 +46,21 @@ module kt_prec_inv_tap_chk
   assert property (prec_open && up_valid |-> want);
 
   a_start_row_zero :
-  assert property (start |-> up_row == '0 && prec_valid && prec_ready);
+  assert property (start |-> up_row == '0 && prec_valid && !row0_held);
+
+  // An offered row stays offered until the precoder takes it, abort or not.
+  a_prec_held :
+  assert property (prec_valid && !prec_ready |=> prec_valid && $stable({up_row, up_last}));
+
+  a_one_start :
+  assert property (start && !prec_ready |=> !start);
 
   // COVERAGE
   c_prec_stall :
   cover property (up_valid && want && sme_ready && !prec_ready);
+
+  c_row0_held :
+  cover property (row0_held && prec_valid);
 
   c_sme_stall :
   cover property (prec_valid && prec_ready && !sme_ready);

@@ -48,6 +48,7 @@ bind kt_prec_inv_tap kt_prec_inv_tap_chk u_prec_inv_tap_chk (
     .prec_ready(prec.ready),
     .prec_open (prec_open),
     .prec_taken(prec_taken),
+    .row0_held (row0_held),
     .want      (want),
     .start     (start)
 );
