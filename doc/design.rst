@@ -458,6 +458,10 @@ The block costs (B/2) U cycles of the lanes. At (64, 16) that is 512 cycles for 
      - Result
      - Target
      - Make target
+   * - Channel tap buffer over every job of ``make perf``, the adaptive slot of target 1 with the export included
+     - peak 192 of 256 beats, ingress link never held by the tap
+     - no hold
+     - ``make perf``
    * - Cycles per RB, ten RBs back to back at (64, 8)
      - 256
      - 396 (Gram array)

@@ -124,7 +124,7 @@ Weaknesses
 - The inputs that ``idft_cases.py`` draws cannot tell a padding stage with g = 0 from one with g = 1, because the two differ only when the stage before leaves no headroom. Of the concentrated and saturating transforms that the C++ model adds to ``make test-idft``, one (M = 900) tells them apart.
 - The top-level testbench links the IDFT of the C++ model but does not call it, because the transform pass is not built.
 - The precoder export drops the lines of an aborted job at its output, but still computes the job's RBs whose channel and inverse both reached it.
-- The precoder export lengthens the adaptive slot of target 1 from 120,030 to 128,018 cycles (``make perf``). The packer writes the 33 lines of each block at 64 antennas and 8 layers as nine bursts of at most four lines, and with the LLR runs these exceed the write port's burst rate (16 IDs, write responses 200 cycles after the last beat), so the small-matrix engine's output backs up. In the four-state simulator the same slot took 130,186 cycles with the export and 119,854 without it, and 119,796 with the export on a copy of the design whose packer writes up to 16 lines per burst. The channel tap's buffer is not the cause: with 512 beats the slot took the same 130,186 cycles, and the buffer peaked at 192 beats.
+- The precoder export lengthens the adaptive slot of target 1 from 120,030 to 128,018 cycles (``make perf``) while the packer writes the 33 lines of each block at 64 antennas and 8 layers as nine bursts of at most four lines. With the LLR runs these exceed the write port's burst rate (16 IDs, write responses 200 cycles after the last beat), so the small-matrix engine's output backs up. The channel tap's buffer had 128 beats in that run and held the link at times, but a four-state run of the same slot with 512 beats took as long (130,186 cycles against 130,177), so it was not the cause. With the 256-beat buffer and the packer writing up to 16 lines per burst, ``make perf`` gives 120,244 cycles per slot with the export against 120,030 without it, and the buffer peaks at 192 beats without holding the link.
 - The channel tap buffers 256 beats of 1,044 bits (about 267 kbit in a two-port RAM, not counted in the architecture's RAM table). It keeps all 16 layers of a beat, so at 8 layers half of every word is zero.
 - The taps decide on the link's beat in the cycle it is offered (context lookup by tag, the test for subcarrier 12 r + 6 and the abort bit), and the ready of the ingress and scheduler links now passes through them. These paths have not been synthesized or timed.
 - Of the channel tap's two drop rules, only the drop of an aborted job's channel with no inverse waiting has been seen in a run, of ``top_errors`` with the export bit set on every job, which is not a committed test. The drop of a channel while the key of a later inverse waits (cover point ``c_drop_behind_inverse``) needs an abort that falls while the precoder still waits for the channel of an earlier RB of the job, and it was not seen in that run.
