@@ -31,4 +31,6 @@ rtl/jobq/kt_job_queue.sv
 -f rtl/pack/kt_pack.f
 -f rtl/idft/kt_idft.f
 -f rtl/idft/kt_dfts.f
+-f rtl/precoder/kt_precoder.f
+-f rtl/precoder/kt_prec_tap.f
 rtl/top/kt_mud.sv
