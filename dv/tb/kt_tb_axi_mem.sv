@@ -98,6 +98,8 @@ module kt_tb_axi_mem (
     addr_t      lo;
     addr_t      hi;
     logic [1:0] resp;
+    bit         reads;
+    bit         writes;
   } err_range_t;
 
   typedef struct {
@@ -332,7 +334,13 @@ module kt_tb_axi_mem (
 
   // Bursts touching [lo, hi] get resp (2'b10 SLVERR, 2'b11 DECERR).
   function automatic void add_error_range(input addr_t lo, input addr_t hi, input logic [1:0] resp);
-    err_q.push_back('{lo: lo, hi: hi, resp: resp});
+    err_q.push_back('{lo: lo, hi: hi, resp: resp, reads: 1, writes: 1});
+  endfunction
+
+  // The same for bursts of one direction only, for buffers that the block writes and reads back.
+  function automatic void add_directed_error_range(input addr_t lo, input addr_t hi,
+                                                   input logic [1:0] resp, input bit is_write);
+    err_q.push_back('{lo: lo, hi: hi, resp: resp, reads: !is_write, writes: is_write});
   endfunction
 
   function automatic void clear_error_ranges();
@@ -440,8 +448,10 @@ module kt_tb_axi_mem (
   endfunction
 
   // RANGE LOOKUP
-  function automatic logic [1:0] error_resp(input addr_t lo, input addr_t hi);
-    foreach (err_q[i]) if (!(hi < err_q[i].lo || err_q[i].hi < lo)) return err_q[i].resp;
+  function automatic logic [1:0] error_resp(input addr_t lo, input addr_t hi, input bit is_write);
+    foreach (err_q[i])
+      if ((is_write ? err_q[i].writes : err_q[i].reads) && !(hi < err_q[i].lo || err_q[i].hi < lo))
+        return err_q[i].resp;
     return RESP_OKAY;
   endfunction
 
@@ -506,7 +516,7 @@ module kt_tb_axi_mem (
       b.beat = 0;
       b.ready_at = cycle + ((rd_latency[port] == 0) ? 0 : rd_latency[port] - 1);
       b.release_at = release_cycle(araddr_in[port], last);
-      b.resp = error_resp(araddr_in[port], last);
+      b.resp = error_resp(araddr_in[port], last, 1'b0);
       b.serial = rd_serial++;
       b.end_beat = b.len;
       foreach (rlast_faults[r])
@@ -607,7 +617,7 @@ module kt_tb_axi_mem (
       b.addr = wr_awaddr;
       b.len = wr_awlen;
       b.beat = 0;
-      b.resp = error_resp(wr_awaddr, burst_last_byte(wr_awaddr, wr_awlen, 64));
+      b.resp = error_resp(wr_awaddr, burst_last_byte(wr_awaddr, wr_awlen, 64), 1'b1);
       b.serial = wr_serial++;
       b.log_first = 0;
       b.ready_at = '1;
