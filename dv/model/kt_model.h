@@ -261,6 +261,10 @@ int32_t kt_model_job_exact(int32_t job, int32_t sc, int32_t symbol, int32_t laye
 int32_t kt_model_job_eq(int32_t job, int32_t sc, int32_t symbol, int32_t layer,
                         int32_t *x_i, int32_t *x_q, int32_t *erased);
 
+// Averaged gain and SINR of DFT-s-OFDM layer 'layer' of an OK or WRITE_ERROR job, as the transform
+// pass forms them. Returns 0 when the layer is not a DFT-s-OFDM layer of such a job.
+int32_t kt_model_job_dfts_gain(int32_t job, int32_t layer, int32_t *mu_bar16, int32_t *rho_bar);
+
 // EXPECTED BYTES
 // Bytes that two jobs, or two buffers of one job, both claim are dropped from
 // the mask, because their final value is unspecified.

@@ -161,6 +161,10 @@ int kt_dpi_job_exact(int job, int sc, int symbol, int layer, double *x_i, double
   return kt_model_job_exact(job, sc, symbol, layer, x_i, x_q);
 }
 
+int kt_dpi_job_dfts_gain(int job, int layer, int *mu_bar16, int *rho_bar) {
+  return kt_model_job_dfts_gain(job, layer, mu_bar16, rho_bar);
+}
+
 // EXPECTATIONS
 void kt_dpi_expect_clear(void) { kt_model_expect_clear(); }
 

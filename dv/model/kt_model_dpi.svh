@@ -118,6 +118,10 @@ import "DPI-C" kt_dpi_job_bound = function int kt_model_job_bound(
 import "DPI-C" kt_dpi_job_exact = function int kt_model_job_exact(
     input int job, input int sc, input int symbol, input int layer, output real x_i, output real x_q);
 
+// averaged gain in Q0.16 and SINR in Q16.4 of a DFT-s-OFDM layer, 0 when there is none
+import "DPI-C" kt_dpi_job_dfts_gain = function int kt_model_job_dfts_gain(
+    input int job, input int layer, output int mu_bar16, output int rho_bar);
+
 // EXPECTED BYTES
 import "DPI-C" kt_dpi_expect_clear = function void kt_model_expect_clear();
 import "DPI-C" kt_dpi_expect_line = function int kt_model_expect_line(

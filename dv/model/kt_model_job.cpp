@@ -1,4 +1,5 @@
 #include "kt_model.h"
+#include "kt_model_dfts.h"
 
 #include <algorithm>
 #include <array>
@@ -121,6 +122,10 @@ struct job_t {
   std::vector<uint8_t> stepped;  // [k] inverse from a passing step
   std::vector<double> bound;     // [k] b of that step
   std::vector<double> exact;     // [k][t][l][2] x* in units of the equalized symbol
+  uint32_t dfts = 0;
+  kt_dfts_gain_t dfts_gain[16];
+  std::vector<std::pair<uint64_t, uint64_t>> scratch_hits;  // failing scratch bytes and their row start
+  int scratch_detail = 0;
 };
 
 // Per-subcarrier results of ingress and the Gram array, kept until every inverse of the job is known.
@@ -288,6 +293,7 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
   uint32_t waveform = d.word[8] & 0xFFFF;
   uint64_t smp_addr = d.addr(0x28), chn_addr = d.addr(0x38), llr_addr = d.addr(0x48), fault_addr = d.addr(0x58);
   uint64_t status_addr = d.addr(0x60) & ~uint64_t(63);
+  uint64_t scratch_addr = d.addr(0x68);
   uint32_t smp_stride = d.word[0x30 / 4], chn_stride = d.word[0x40 / 4], llr_stride = d.word[0x50 / 4];
   int b = antenna_code <= 2 ? 16 << antenna_code : 0;
   res.job_id = d.word[1];
@@ -301,7 +307,8 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
   }
   uint32_t used_layers = u >= 1 && u <= 16 ? (1u << u) - 1 : 0;
   bool dfts_ok = true;
-  if (waveform & used_layers) dfts_ok = smooth(rbs) && rbs <= 270;
+  uint32_t dfts = waveform & used_layers;
+  if (dfts) dfts_ok = smooth(rbs) && rbs <= 270;
 
   // descriptor checks
   int detail = 0;
@@ -322,11 +329,12 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
   if (detail) {
     res.code = KT_MODEL_BAD_DESCRIPTOR;
     res.detail = detail;
-  } else if ((mode == 1 && !(s.caps & 4)) || (mode == 2 && !(s.caps & 8)) || precoder || (waveform & used_layers)) {
+  } else if ((mode == 1 && !(s.caps & 4)) || (mode == 2 && !(s.caps & 8)) || precoder || (dfts && !(s.caps & 1))) {
     res.code = KT_MODEL_UNSUPPORTED;
   }
   res.detail_known = 1;
   res.addr_known = 1;
+  job.dfts = res.code == KT_MODEL_OK ? dfts : 0;
 
   uint32_t counts[3] = {0, 0, 0};  // words 0x10, 0x14, 0x18
   uint64_t sinr[16] = {};
@@ -356,6 +364,31 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
     }
   }
 
+  // A scratch read error aborts the job in its transform pass. The specification fixes neither
+  // the bursts of a row read nor which failing burst is reported first, so any burst start from
+  // the row (rounded down to a sample-port beat) to the failing byte within its 4 KB page counts.
+  if (data_job && dfts) {
+    for (int l = 0; l < u; l++) {
+      if (!(dfts >> l & 1)) continue;
+      for (int t = 0; t < 12; t++) {
+        uint64_t lo = (scratch_addr + 576 * uint64_t(rbs) * l + 48 * uint64_t(rbs) * t) & kAddrMask;
+        uint64_t hi = lo + 48 * uint64_t(rbs) - 1;
+        for (const err_range_t &range : s.errors)
+          if (!range.is_write && !(hi < range.lo || range.hi < lo)) {
+            job.scratch_hits.push_back({std::max(lo, range.lo), lo});
+            if (job.scratch_detail && job.scratch_detail != range.resp) res.detail_known = 0;
+            job.scratch_detail = range.resp;
+          }
+      }
+    }
+    if (!job.scratch_hits.empty()) {
+      res.code = KT_MODEL_ABORTED;
+      res.detail = job.scratch_detail;
+      res.addr_known = 0;
+      data_job = false;
+    }
+  }
+
   // subcarriers
   if (data_job) {
     job.layers = u;
@@ -371,6 +404,16 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
     int32_t mu16[16], gain[16], gain_exp[16], rho[16], scale[16], shift[16];
     uint32_t flagged = 0, clipped_res = 0, loaded_count = 0, failed_count = 0, promoted_count = 0;
     std::vector<subcarrier_t> scs(k_total);
+    kt_dfts_job_t transform;
+    if (dfts) {
+      transform.resize(int(rbs), u);
+      transform.dfts = dfts;
+      for (int l = 0; l < u; l++) transform.modulation[l] = mods[l];
+      transform.llr_scale = int32_t(llr_scale);
+      transform.llr_addr = llr_addr;
+      transform.llr_stride = llr_stride;
+      transform.scratch_addr = scratch_addr;
+    }
 
     // ingress and Gram array
     for (int k = 0; k < k_total; k++) {
@@ -448,6 +491,12 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
             job.eq[2 * n] = int16_t(xi);
             job.eq[2 * n + 1] = int16_t(xq);
             job.erased[n] = erase;
+            if (dfts >> l & 1) {
+              transform.eq[2 * n] = int16_t(xi);
+              transform.eq[2 * n + 1] = int16_t(xq);
+              transform.erased[n] = erase;
+              continue;
+            }
 
             int32_t llr[8];
             kt_model_llr(xi, xq, mu16[l], scale[l], shift[l], mods[l], erase, llr);
@@ -465,9 +514,15 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
         loaded_count += loaded;
         failed_count += failed;
         promoted_count += promoted;
-        for (int l = 0; l < u; l++)
-          if (!(sc.clip_channel || failed || (sc.zero_column >> l & 1)))
+        for (int l = 0; l < u; l++) {
+          bool layer_erased = sc.clip_channel || failed || (sc.zero_column >> l & 1);
+          if (dfts >> l & 1) {
+            transform.mu16[size_t(k) * u + l] = mu16[l];
+            transform.layer_erased[size_t(k) * u + l] = layer_erased;
+          } else if (!layer_erased) {
             sinr[l] = std::min<uint64_t>(sinr[l] + uint32_t(rho[l]), 0xFFFFFFFFull);
+          }
+        }
       }
     }
     counts[0] = (flagged & 0xFFFF) | (clipped_res & 0xFFFF) << 16;
@@ -481,6 +536,13 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
       for (uint64_t line = start & ~uint64_t(63); line < start + bytes; line += 64) job.owned_lines.insert(line & kAddrMask);
     }
     for (uint64_t line = fault_addr; line < fault_addr + 48 * uint64_t(rbs); line += 64) job.owned_lines.insert(line & kAddrMask);
+    for (int l = 0; l < u; l++) {
+      if (!(dfts >> l & 1)) continue;
+      uint64_t start = transform.scratch_row(l);
+      for (uint64_t line = start & ~uint64_t(63); line < start + 576 * uint64_t(rbs); line += 64)
+        job.owned_lines.insert(line & kAddrMask);
+    }
+    std::set<uint64_t> pages;
     for (uint64_t line : job.owned_lines)
       for (const err_range_t &range : s.errors)
         if (range.is_write && !(line + 63 < range.lo || range.hi < line)) {
@@ -494,10 +556,36 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
       res.addr_known = 0;
 
       // Bursts never cross a page, so every byte outside the pages of failed lines is written.
-      std::set<uint64_t> pages;
       for (uint64_t line : job.hit_lines) pages.insert(line / kPage);
       for (auto &entry : s.expect.lines)
         if (pages.count(entry.first / kPage) && job.owned_lines.count(entry.first)) entry.second.mask = 0;
+    }
+
+    // DFT-s-OFDM layers: scratch rows, transform pass and their SINR sums. A row with a byte in a
+    // page of a failed write may have been read back with other content, so its LLRs are not known.
+    if (dfts) {
+      kt_dfts_result_t pass;
+      auto in_failed_page = [&](uint64_t addr) {
+        addr &= kAddrMask;
+        return pages.count(addr / kPage) && job.owned_lines.count(addr & ~uint64_t(63));
+      };
+      auto claim = [&](uint64_t addr, uint8_t value, bool known) {
+        if (known && !in_failed_page(addr))
+          s.expect.claim(addr, value);
+        else
+          s.expect.touch(addr);
+      };
+      auto unknown = [&](uint64_t lo, uint64_t hi) {
+        for (uint64_t page = (lo & kAddrMask) / kPage; page <= (hi & kAddrMask) / kPage; page++)
+          if (pages.count(page)) return true;
+        return false;
+      };
+      kt_model_dfts_job(transform, claim, unknown, pass);
+      for (int l = 0; l < u; l++)
+        if (dfts >> l & 1) {
+          sinr[l] = pass.sinr[l];
+          job.dfts_gain[l] = pass.gain[l];
+        }
     }
   } else if (res.code == KT_MODEL_ABORTED || res.code == KT_MODEL_SEQUENCE_ERROR) {
     // an aborted job may have written any part of its buffers
@@ -507,6 +595,9 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
       for (uint64_t n = 0; n < 144 * uint64_t(rbs) * qm_of(code); n++) s.expect.touch(start + n);
     }
     for (uint64_t n = 0; n < 48 * uint64_t(rbs); n++) s.expect.touch(fault_addr + n);
+    for (int l = 0; l < u; l++)
+      if (dfts >> l & 1)
+        for (uint64_t n = 0; n < 576 * uint64_t(rbs); n++) s.expect.touch(scratch_addr + 576 * uint64_t(rbs) * l + n);
   }
 
   // status record
@@ -556,6 +647,11 @@ int32_t kt_model_job_accepts(int32_t job, uint64_t addr, int32_t detail) {
   addr &= kAddrMask;
   switch (j.result.code) {
     case KT_MODEL_ABORTED:
+      if (detail == j.scratch_detail)
+        for (auto &hit : j.scratch_hits)
+          if (addr <= hit.first && addr >= (hit.second & ~uint64_t(127)) && addr / kPage == hit.first / kPage)
+            return 1;
+      return j.failing.count({addr, detail}) != 0;
     case KT_MODEL_DESC_READ_ERROR:
       return j.failing.count({addr, detail}) != 0;
     case KT_MODEL_SEQUENCE_ERROR:
@@ -609,6 +705,17 @@ int32_t kt_model_job_exact(int32_t job, int32_t sc, int32_t symbol, int32_t laye
   size_t n = (size_t(sc) * 12 + symbol) * j.layers + layer;
   *x_i = j.exact[2 * n] * 4096.0;
   *x_q = j.exact[2 * n + 1] * 4096.0;
+  return 1;
+}
+
+int32_t kt_model_job_dfts_gain(int32_t job, int32_t layer, int32_t *mu_bar16, int32_t *rho_bar) {
+  state_t &s = state();
+  if (job < 0 || size_t(job) >= s.jobs.size() || layer < 0 || layer >= 16) return 0;
+  const job_t &j = s.jobs[job];
+  bool counted = j.result.code == KT_MODEL_OK || j.result.code == KT_MODEL_WRITE_ERROR;
+  if (!counted || !(j.dfts >> layer & 1)) return 0;
+  *mu_bar16 = j.dfts_gain[layer].mu_bar16;
+  *rho_bar = j.dfts_gain[layer].rho_bar;
   return 1;
 }
 

@@ -1,6 +1,6 @@
 MODEL_DIR     := dv/model
 MODEL_SOURCES := $(MODEL_DIR)/kt_model.cpp $(MODEL_DIR)/kt_model_job.cpp $(MODEL_DIR)/kt_model_idft.cpp \
-                 $(MODEL_DIR)/kt_model_precoder.cpp
+                 $(MODEL_DIR)/kt_model_precoder.cpp $(MODEL_DIR)/kt_model_dfts.cpp
 MODEL_CXX     ?= g++
 MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(MODEL_DIR)
 
