@@ -45,6 +45,7 @@ package kt_tb_pkg;
   localparam int KindLlr = 0;
   localparam int KindFault = 1;
   localparam int KindStatus = 2;
+  localparam int KindScratch = 3;
 
   // Input and output buffers are taken in address order with random gaps, so every job has its
   // own bytes and runs start at varied offsets from 4 KB boundaries.
@@ -75,6 +76,8 @@ package kt_tb_pkg;
     longint unsigned llr_stride;
     addr_t fault_addr;
     addr_t status_addr;  // bits 5:0 cleared
+    logic [15:0] dfts = 0;  // DFT-s-OFDM layers
+    addr_t scratch_addr;
 
     // model prediction
     int handle = -1;
@@ -125,12 +128,24 @@ package kt_tb_pkg;
       return 144 * longint'(rbs) * qm[layer];
     endfunction
 
+    // Scratch rows are written for DFT-s-OFDM layers only.
+    function addr_t scratch_row(int unsigned layer);
+      return scratch_addr + addr_t'(576 * longint'(rbs) * layer);
+    endfunction
+
+    function longint unsigned scratch_bytes();
+      return 576 * longint'(rbs);
+    endfunction
+
     // Region kind of a byte, or -1 when the job does not own it.
     function int region_of(addr_t a);
       if (has_status() && a >= status_addr && a < status_addr + 128) return KindStatus;
       if (killed && a >= status_addr && a < status_addr + 128) return KindStatus;
       if (!moves_data()) return -1;
       if (a >= fault_addr && a < fault_addr + 48 * rbs) return KindFault;
+      for (int unsigned l = 0; l < layers; l++)
+        if (dfts[l] && a >= scratch_row(l) && a < scratch_row(l) + addr_t'(scratch_bytes()))
+          return KindScratch;
       for (int unsigned l = 0; l < layers; l++)
         if (a >= llr_addr + addr_t'(l * llr_stride) && a < llr_addr + addr_t'(l * llr_stride) +
             addr_t'(llr_bytes(l)))
@@ -280,6 +295,8 @@ package kt_tb_pkg;
       job_id = word[1];
       layers = word[0][4:0];
       antennas = 16 << word[0][6:5];
+      dfts = word[8][15:0] & 16'((32'd1 << layers) - 1);
+      scratch_addr = get_addr('h68);
       rbs = word[2][24:16];
       mode = word[0][9:8];
       for (int l = 0; l < 16; l++) qm[l] = 2 * (mods[4*l+:2] + 1);
@@ -299,6 +316,19 @@ package kt_tb_pkg;
       set_field('h00, 16, 1, initializer);
       word['h10/4] = {16'd0, 16'(tau)};
       word['h24/4] = {16'd0, 16'(alpha)};
+    endfunction
+
+    // DFT-s-OFDM layers of a built job, with a scratch buffer of its own. N must be one of the
+    // supported lengths. Bits of the waveform word above U keep their random values, which the
+    // block ignores. With word_aligned set the buffer starts at a random multiple of 4 within its
+    // first line, because the specification does not ask for a 64-byte aligned scratch base.
+    function void set_dfts(logic [15:0] mask, bit word_aligned = 0);
+      logic [15:0] used = 16'((32'd1 << layers) - 1);
+      dfts = mask & used;
+      word['h20/4] = {16'd0, (word['h20/4][15:0] & ~used) | dfts};
+      scratch_addr = kt_tb_heap::take(576 * longint'(rbs) * layers + 64, 64);
+      if (word_aligned) scratch_addr += addr_t'(4 * $urandom_range(0, 15));
+      set_addr('h68, scratch_addr);
     endfunction
 
     // A valid exact-mode job with its inputs. mod_code below 0 draws one per layer.

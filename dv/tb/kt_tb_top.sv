@@ -398,6 +398,13 @@ module kt_tb_top #(
       end
       if (j.writes_once()) check_once(j.fault_addr, j.fault_addr + addr_t'(48 * j.rbs),
                                       {name, " fault map"});
+      for (int unsigned l = 0; l < j.layers; l++)
+        if (j.dfts[l]) begin
+          addr_t lo = j.scratch_row(l);
+          string what = $sformatf("%s scratch layer %0d", name, l);
+          void'(compare_lines(lo, lo + addr_t'(j.scratch_bytes()), what));
+          if (j.writes_once()) check_once(lo, lo + addr_t'(j.scratch_bytes()), what);
+        end
     end
     if (j.code == CodeOk) begin
       longint unsigned want = 12 * longint'(j.subcarriers()) * j.layers;
@@ -593,6 +600,7 @@ module kt_tb_top #(
 
 `include "kt_tb_tests.svh"
 `include "kt_tb_tests_jobpath.svh"
+`include "kt_tb_tests_dfts.svh"
 
   // MAIN
   initial begin
