@@ -114,7 +114,7 @@
       end
       2: begin
         j = new_job(16, 2, 4, 0);
-        j.set_field('h20, 1, 1, 1);
+        j.set_dfts(16'b10);
       end
       default: begin
         j = new_status_job();
@@ -699,6 +699,7 @@
     perf_batch("adaptive S 12, B 64, U 16, N 136", 1, 16, 136, 1, per_slot);
     perf_batch("adaptive S 12 with every step promoted, B 64, U 8, N 273", 1, 8, 273, 1, per_slot, 0);
     perf_batch("adaptive S 12, B 64, U 8, N 273", 1, 8, 273, 2, per_slot);
+    perf_dfts();
     $display("[tb] perf: target 1: %0d cycles per slot, target 150000 %s", per_slot,
              per_slot <= 150_000 ? "met" : "missed");
     if (per_slot > 150_000) fail($sformatf("adaptive full slot takes %0d cycles", per_slot));
@@ -718,6 +719,7 @@
       "perf": test_perf();
       default: begin
         run_jobpath_test(name, found);
+        if (!found) run_dfts_test(name, found);
         if (!found) $fatal(1, "[tb] unknown test %s", name);
       end
     endcase

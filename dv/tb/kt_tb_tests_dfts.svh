@@ -1,0 +1,467 @@
+  // DFT-S-OFDM TESTS
+  // Included in kt_tb_top after the other test files, whose helpers these tests reuse.
+
+  // The 53 supported allocation lengths, N = 2^a 3^b 5^c up to 270
+  localparam int unsigned DftsLengths[53] = '{
+      1, 2, 3, 4, 5, 6, 8, 9, 10, 12, 15, 16, 18, 20, 24, 25, 27, 30, 32, 36, 40, 45, 48, 50, 54, 60,
+      64, 72, 75, 80, 81, 90, 96, 100, 108, 120, 125, 128, 135, 144, 150, 160, 162, 180, 192, 200,
+      216, 225, 240, 243, 250, 256, 270};
+
+  // The IDFT is an optional part, so a build without it fails these tests rather than passing
+  // them on UNSUPPORTED status records.
+  function automatic bit dfts_built();
+    if (caps[0]) return 1;
+    fail($sformatf("CAPS %08h: the IDFT is not built", caps));
+    return 0;
+  endfunction
+
+  function automatic int unsigned dfts_length(input int unsigned max_rbs);
+    int unsigned choices[$];
+    foreach (DftsLengths[i]) if (DftsLengths[i] <= max_rbs) choices.push_back(DftsLengths[i]);
+    return choices[$urandom_range(0, choices.size() - 1)];
+  endfunction
+
+  // A job with DFT-s-OFDM layers where mask is set, half of them with a scratch base that is not
+  // 64-byte aligned.
+  function automatic kt_tb_job new_dfts_job(input int unsigned antennas, input int unsigned layers,
+                                            input int unsigned rbs, input logic [15:0] mask,
+                                            input int mod_code = -1, input real spread_db = 10.0,
+                                            input real snr_db = 25.0, input real delay = 0.0);
+    kt_tb_job j = new_job(antennas, layers, rbs, mod_code, spread_db, snr_db, delay);
+    j.set_dfts(mask, 1'($urandom));
+    return j;
+  endfunction
+
+  // One input word changed in both memories.
+  function automatic void poke_word(input addr_t at, input logic [31:0] value);
+    addr_t line = {at[39:6], 6'd0};
+    logic [511:0] data = u_mem.read_line(line);
+    data[8*at[5:0]+:32] = value;
+    put_line(line, data);
+  endfunction
+
+  // A clipped sample erases every layer of its RE, so the (layer, symbol) row of each DFT-s-OFDM
+  // layer is erased. A zero channel column erases one layer at one subcarrier, so every row of that
+  // layer is erased and the layer's SINR sum loses one term.
+  function automatic void plant_erasures(input kt_tb_job j);
+    int unsigned k = $urandom_range(0, j.subcarriers() - 1);
+    int unsigned t = $urandom_range(0, 11);
+    int unsigned b = $urandom_range(0, j.antennas - 1);
+    addr_t smp = j.get_addr('h28) + addr_t'(t * j.word['h30/4] + 4 * (k * j.antennas + b));
+    poke_word(smp, {16'(16'sd100), 16'h7fff});
+    if ($urandom_range(0, 1)) begin
+      int unsigned layer = $urandom_range(0, j.layers - 1);
+      int unsigned zero_k = $urandom_range(0, j.subcarriers() - 1);
+      addr_t chn = j.get_addr('h38) + addr_t'(layer * j.word['h40/4] + 4 * zero_k * j.antennas);
+      for (int unsigned a = 0; a < j.antennas; a++) poke_word(chn + addr_t'(4 * a), 32'd0);
+      $display("[tb] job %0h: clipped sample at (t %0d, k %0d), layer %0d zero at k %0d", j.job_id, t, k,
+               layer, zero_k);
+    end else $display("[tb] job %0h: clipped sample at (t %0d, k %0d)", j.job_id, t, k);
+  endfunction
+
+  // SCRATCH FENCE MONITOR
+  // Scratch write bursts are counted per job from AW to B. A scratch read on the sample port must
+  // find none of its job's bursts open and every scratch byte of the job written. The first and
+  // last scratch reads and the first channel tile read of each job are kept for the tests.
+  int              fence_aw_job[16];
+  int unsigned     fence_open[int];
+  longint unsigned fence_last_b[int];
+  longint unsigned scratch_first_read[int];
+  longint unsigned scratch_last_read[int];
+  longint unsigned scratch_reads[int];
+  longint unsigned tile_first_read[int];
+  longint unsigned fence_errors = 0;
+
+  initial foreach (fence_aw_job[i]) fence_aw_job[i] = -1;
+
+  function automatic int scratch_job_of(input addr_t lo, input addr_t hi);
+    for (int i = jobs.size() - 1; i >= 0; i--)
+      if (jobs[i].dfts != 0 && !jobs[i].killed)
+        for (int unsigned l = 0; l < jobs[i].layers; l++)
+          if (jobs[i].dfts[l] && lo < jobs[i].scratch_row(l) + addr_t'(jobs[i].scratch_bytes()) &&
+              hi >= jobs[i].scratch_row(l))
+            return i;
+    return -1;
+  endfunction
+
+  function automatic int tile_job_of(input addr_t at);
+    for (int i = jobs.size() - 1; i >= 0; i--) begin
+      addr_t chn = jobs[i].get_addr('h38);
+      if (at >= chn && at < chn + addr_t'(longint'(jobs[i].word['h40/4]) * jobs[i].layers)) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic longint unsigned scratch_written(input kt_tb_job j);
+    longint unsigned total = 0;
+    for (int unsigned l = 0; l < j.layers; l++)
+      if (j.dfts[l]) total += u_mem.bytes_written(j.scratch_row(l), j.scratch_row(l) + addr_t'(j.scratch_bytes()));
+    return total;
+  endfunction
+
+  function automatic void fence_error(input string text);
+    fence_errors++;
+    fail(text);
+  endfunction
+
+  always @(posedge clk)
+    if (!rst_n) begin
+      foreach (fence_aw_job[i]) fence_aw_job[i] = -1;
+      fence_open.delete();
+    end else begin
+      if (wr_awvalid && wr_awready) begin
+        automatic addr_t lo = {wr_awaddr[39:6], 6'd0};
+        automatic int i = scratch_job_of(lo, lo + addr_t'(64 * (int'(wr_awlen) + 1)) - 1);
+        fence_aw_job[wr_awid] = i;
+        if (i >= 0) fence_open[i] = (fence_open.exists(i) ? fence_open[i] : 0) + 1;
+      end
+      if (wr_bvalid && wr_bready && fence_aw_job[wr_bid] >= 0) begin
+        automatic int i = fence_aw_job[wr_bid];
+        fence_open[i]--;
+        fence_last_b[i] = cycle;
+        fence_aw_job[wr_bid] = -1;
+      end
+      if (smp_arvalid && smp_arready) begin
+        automatic int i = scratch_job_of(smp_araddr, smp_araddr + addr_t'(128 * (int'(smp_arlen) + 1)) - 1);
+        if (i >= 0) begin
+          if (!scratch_first_read.exists(i)) begin
+            automatic longint unsigned written = scratch_written(jobs[i]);
+            automatic longint unsigned owned = jobs[i].scratch_bytes() * $countones(jobs[i].dfts);
+            scratch_first_read[i] = cycle;
+            scratch_reads[i] = 0;
+            if (written != owned)
+              fence_error($sformatf("job %0h: scratch read at %h with %0d of %0d scratch bytes written",
+                                    jobs[i].job_id, smp_araddr, written, owned));
+          end
+          if (fence_open.exists(i) && fence_open[i] != 0)
+            fence_error($sformatf("job %0h: scratch read at %h with %0d scratch write bursts unanswered",
+                                  jobs[i].job_id, smp_araddr, fence_open[i]));
+          scratch_last_read[i] = cycle;
+          scratch_reads[i]++;
+        end
+      end
+      if (chn_arvalid && chn_arready) begin
+        automatic int i = tile_job_of(chn_araddr);
+        if (i >= 0 && !tile_first_read.exists(i)) tile_first_read[i] = cycle;
+      end
+    end
+
+  // The averaged gain and the scratch reads of every DFT-s-OFDM job with outputs, for the log.
+  // Such a job that wrote its LLRs without a single scratch read is an error, because the pass
+  // then cannot have run on what the job wrote.
+  function automatic void dfts_report();
+    foreach (jobs[i]) begin
+      kt_tb_job j = jobs[i];
+      if (j.dfts == 0 || !j.writes_once()) continue;
+      for (int unsigned l = 0; l < j.layers; l++) begin
+        int mu_bar, rho_bar;
+        if (j.dfts[l] && kt_model_job_dfts_gain(j.handle, l, mu_bar, rho_bar) != 0)
+          $display("[tb] job %0h layer %0d: mu_bar %0.5f, rho_bar %0.2f", j.job_id, l, real'(mu_bar) / 65536.0,
+                   real'(rho_bar) / 16.0);
+      end
+      if (!scratch_first_read.exists(i)) fail($sformatf("job %0h: no scratch read seen", j.job_id));
+      else
+        $display("[tb] job %0h: %0d scratch reads from cycle %0d to %0d, last scratch response at %0d",
+                 j.job_id, scratch_reads[i], scratch_first_read[i], scratch_last_read[i],
+                 fence_last_b.exists(i) ? fence_last_b[i] : 0);
+    end
+  endfunction
+
+  // RANDOM JOBS
+  // Lengths, layers, modulations and modes are drawn, and so is the share of DFT-s-OFDM layers:
+  // every layer, some of them, or none.
+  function automatic kt_tb_job random_dfts_job(input int unsigned max_rbs, input int unsigned max_layers);
+    int unsigned spacing[6] = '{1, 2, 3, 4, 6, 12};
+    int unsigned antennas = 16 << $urandom_range(0, 2);
+    int unsigned layers = $urandom_range(1, antennas < max_layers ? antennas : max_layers);
+    int unsigned rbs = dfts_length(max_rbs);
+    logic [15:0] mask;
+    kt_tb_job j;
+    case ($urandom_range(0, 3))
+      0: mask = 16'hffff;
+      1: mask = 16'h0;
+      default: mask = 16'($urandom) | 16'(1 << $urandom_range(0, layers - 1));
+    endcase
+    j = new_dfts_job(antennas, layers, rbs, mask, -1, real'($urandom_range(0, 20)),
+                     real'($urandom_range(10, 35)), real'($urandom_range(0, 2) * 16));
+    if (caps[3:2] == 2'b11)
+      case ($urandom_range(0, 2))
+        1: j.set_mode(1, spacing[$urandom_range(0, 5)], 1, 1'($urandom), random_tau(), 0);
+        2: j.set_mode(2, 0, $urandom_range(1, 3), 1'($urandom), random_tau(), 0);
+        default: ;
+      endcase
+    if (j.dfts != 0 && $urandom_range(0, 2) == 0) plant_erasures(j);
+    return j;
+  endfunction
+
+  task automatic test_dfts();
+    int unsigned count = 12;
+    int unsigned max_rbs = 16;
+    int unsigned max_layers = 8;
+    void'($value$plusargs("jobs=%d", count));
+    void'($value$plusargs("max_rbs=%d", max_rbs));
+    void'($value$plusargs("max_layers=%d", max_layers));
+    set_memory(200, 200, 10, 1);
+    configure({8'($urandom_range(0, 255)), 16'($urandom), 16'd0}, 16, 65536);
+    if (!dfts_built()) return;
+
+    // one long row first, then random jobs with doorbells at random points
+    submit(new_dfts_job(16, 2, 270, 16'b01, 3));
+    for (int n = 1; n < count; n++) begin
+      submit(random_dfts_job(max_rbs, max_layers));
+      if ($urandom_range(0, 2) == 0 || n == count - 1) begin
+        arm_watchdog(0);
+        doorbell();
+        u_clkrst.wait_cycles($urandom_range(0, 400));
+      end
+      if ((prod_idx + 1) % 16 == 0) begin
+        arm_watchdog(0);
+        doorbell();
+        close_batch();
+      end
+    end
+    arm_watchdog(0);
+    close_batch();
+    dfts_report();
+  endtask
+
+  // ERRORS
+  // The failing scratch byte sits in the middle of a row, away from the rows around it.
+  function automatic addr_t scratch_byte(input kt_tb_job j, input int unsigned layer, input int unsigned symbol);
+    return j.scratch_row(layer) + addr_t'(48 * j.rbs * symbol + 24 * j.rbs);
+  endfunction
+
+  task automatic scratch_read_error_phase(input int detail);
+    kt_tb_job j = new_dfts_job(32, 4, 8, 16'b0110);
+    addr_t at = scratch_byte(j, 2, 5);
+    logic [511:0] record;
+    $display("[tb] scratch read error %0d at %h", detail, at);
+    u_mem.add_directed_error_range(at, at, detail == 1 ? 2'b10 : 2'b11, 1'b0);
+    kt_model_err_add(64'(at), 64'(at), 0, detail);
+    submit(j);
+    submit(new_dfts_job(16, 2, 4, 16'b10));
+    submit(healthy_job());
+    doorbell();
+    arm_watchdog(0);
+    close_batch();
+    expect_eq("model code of a scratch read error", j.code, CodeAborted);
+    record = u_mem.read_line(j.status_addr);
+    if (kt_model_job_accepts(j.handle, 64'({record[103:96], record[95:64]}), int'(record[47:40])) == 0)
+      fail($sformatf("status of the scratch read error gives detail %0d address %h", record[47:40],
+                     {record[103:96], record[95:64]}));
+    clear_errors();
+  endtask
+
+  task automatic scratch_write_error_phase();
+    kt_tb_job j = new_dfts_job(32, 4, 8, 16'b1001);
+    addr_t at = {scratch_byte(j, 3, 7)[39:6], 6'd0};
+    $display("[tb] scratch write SLVERR at %h", at);
+    u_mem.add_directed_error_range(at, at + 63, 2'b10, 1'b1);
+    kt_model_err_add(64'(at), 64'(at + 63), 1, 1);
+    submit(j);
+    submit(new_dfts_job(16, 2, 4, 16'b11));
+    submit(healthy_job());
+    doorbell();
+    arm_watchdog(0);
+    close_batch();
+    expect_eq("model code of a scratch write error", j.code, CodeWriteError);
+    clear_errors();
+  endtask
+
+  // A tile read error aborts a DFT-s-OFDM job before its pass.
+  task automatic dfts_tile_error_phase();
+    kt_tb_job j = new_dfts_job(32, 4, 6, 16'b0011);
+    addr_t at = j.get_addr('h38) + addr_t'(1 * j.word['h40/4] + 48 * 32 * 4 + 64);
+    $display("[tb] channel read error of a DFT-s-OFDM job at %h", at);
+    add_error(at, at, 0, 1);
+    submit(j);
+    submit(new_dfts_job(16, 2, 4, 16'b01));
+    doorbell();
+    arm_watchdog(0);
+    close_batch();
+    clear_errors();
+  endtask
+
+  task automatic test_dfts_errors();
+    set_memory(50, 50, 5, 1);
+    configure(40'h00_0062_0000, 8, 65536);
+    if (!dfts_built()) return;
+    scratch_read_error_phase(1);
+    scratch_read_error_phase(2);
+    scratch_write_error_phase();
+    dfts_tile_error_phase();
+    dfts_report();
+  endtask
+
+  // DEADLOCK
+  // Two DFT-s-OFDM layers on 270 RBs and at once a full-carrier job of 8 CP-OFDM layers at 256QAM,
+  // whose LLRs fill both gather banks many times over, under the memory of the throughput target.
+  task automatic test_dfts_deadlock();
+    kt_tb_job first, second;
+    set_memory(200, 200, 10, 1);
+    configure(40'h00_0064_0000, 8, 65536);
+    if (!dfts_built()) return;
+    first = new_dfts_job(16, 8, 270, 16'b1000_0001, 3);
+    second = new_job(16, 8, 273, 3);
+    submit(first);
+    submit(second);
+    arm_watchdog(0);
+    doorbell();
+    close_batch(4_000_000);
+    if (tile_first_read.exists(1) && second.finish != 0 && first.finish != 0)
+      $display("[tb] deadlock case: second job's first tile read at %0d, first job done at %0d, second at %0d",
+               tile_first_read[1], first.finish, second.finish);
+    dfts_report();
+  endtask
+
+  // FENCE
+  // Scratch write responses are held well past the job's last scratch write, and in a second job
+  // every write response comes far later than read data. No scratch read may come before them.
+  task automatic test_dfts_fence();
+    kt_tb_job j;
+    int index;
+    longint unsigned start;
+    addr_t lo, hi;
+    set_memory(50, 50, 5, 1);
+    configure(40'h00_0066_0000, 8, 65536);
+    if (!dfts_built()) return;
+
+    // held responses
+    j = new_dfts_job(32, 4, 24, 16'b0101);
+    lo = j.scratch_row(0);
+    hi = j.scratch_row(3) + addr_t'(j.scratch_bytes()) - 1;
+    u_mem.withhold_write(2, lo, hi, 0);
+    submit(j);
+    submit(new_dfts_job(16, 2, 8, 16'b11));
+    index = jobs.size() - 2;
+    doorbell();
+    arm_watchdog(40_000);
+    start = cycle;
+    while (scratch_written(j) < 2 * j.scratch_bytes() && cycle - start < 500_000) @(posedge clk);
+    if (scratch_written(j) < 2 * j.scratch_bytes()) fail("the held job never wrote its scratch rows");
+    $display("[tb] every scratch byte written at cycle %0d, responses held for 8000 cycles", cycle);
+    u_clkrst.wait_cycles(8000);
+    if (scratch_first_read.exists(index)) fail("scratch read while every scratch response was held");
+    u_mem.release_writes(2, u_mem.cycle);
+    close_batch();
+    clear_errors();
+    if (!scratch_first_read.exists(index) || !fence_last_b.exists(index)) fail("fence case not reached");
+    else if (scratch_first_read[index] <= fence_last_b[index])
+      fail($sformatf("first scratch read at %0d, last scratch response at %0d", scratch_first_read[index],
+                     fence_last_b[index]));
+
+    // write responses 3000 cycles after the data, reads after 50
+    u_mem.set_write_port(3000, 5, 5, 5, 1);
+    j = new_dfts_job(16, 3, 24, 16'b111);
+    submit(j);
+    index = jobs.size() - 1;
+    doorbell();
+    arm_watchdog(40_000);
+    close_batch();
+    if (!scratch_first_read.exists(index) || !fence_last_b.exists(index)) fail("latency skew case not reached");
+    else
+      $display("[tb] latency skew: last scratch response at %0d, first scratch read at %0d",
+               fence_last_b[index], scratch_first_read[index]);
+    dfts_report();
+  endtask
+
+  // BACKED-UP NEXT JOB
+  // While the pass of a DFT-s-OFDM job runs, the next job's tiles are read and its subcarriers
+  // wait in the window behind the retirement hold.
+  task automatic test_dfts_backup();
+    kt_tb_job first, second, third;
+    set_memory(100, 100, 10, 1);
+    configure(40'h00_006A_0000, 8, 65536);
+    if (!dfts_built()) return;
+    first = new_dfts_job(16, 4, 48, 16'b1111, 3);
+    second = new_job(32, 8, 24, 3);
+    third = new_dfts_job(16, 2, 12, 16'b10);
+    submit(first);
+    submit(second);
+    submit(third);
+    arm_watchdog(0);
+    doorbell();
+    close_batch();
+    if (!tile_first_read.exists(jobs.size() - 2) || !scratch_last_read.exists(jobs.size() - 3))
+      fail("backup case not reached");
+    else if (tile_first_read[jobs.size()-2] > scratch_last_read[jobs.size()-3])
+      fail($sformatf("the next job read its first tile at %0d, after the pass's last scratch read at %0d",
+                     tile_first_read[jobs.size()-2], scratch_last_read[jobs.size()-3]));
+    else
+      $display("[tb] next job's first tile read at %0d, pass scratch reads %0d to %0d",
+               tile_first_read[jobs.size()-2], scratch_first_read[jobs.size()-3],
+               scratch_last_read[jobs.size()-3]);
+    dfts_report();
+  endtask
+
+  // MINIMAL BUILD
+  // DFT-s-OFDM and precoder descriptors complete with UNSUPPORTED and move no data, between
+  // CP-OFDM jobs that must stay exact.
+  task automatic test_min_unsupported();
+    kt_tb_job quiet[$];
+    set_memory(50, 50, 5, 1);
+    configure(40'h00_006C_0000, 16, 65536);
+    expect_eq("CAPS bits 1:0 of the minimal build", caps[1:0], 0);
+    for (int n = 0; n < 3; n++) begin
+      kt_tb_job dfts = new_dfts_job(16, 2, 4, n == 0 ? 16'b01 : 16'b11);
+      kt_tb_job precoder = new_job(16, 2, 2, 0);
+      precoder.set_field('h00, 17, 1, 1);
+      precoder.set_addr('h78, kt_tb_heap::take(2 * (64 + 4 * 16 * 2), 64));
+      submit(healthy_job());
+      submit(dfts);
+      submit(precoder);
+      quiet.push_back(dfts);
+      quiet.push_back(precoder);
+    end
+    submit(healthy_job());
+    doorbell();
+    arm_watchdog(0);
+    close_batch();
+    foreach (quiet[i]) begin
+      kt_tb_job j = quiet[i];
+      longint unsigned moved = job_bytes_written(j) - u_mem.bytes_written(j.status_addr, j.status_addr + 128);
+      expect_eq($sformatf("code of unsupported job %0h", j.job_id), j.code, CodeUnsupported);
+      if (moved != 0) fail($sformatf("unsupported job %0h wrote %0d output bytes", j.job_id, moved));
+      if (j.dfts != 0 && scratch_written(j) != 0)
+        fail($sformatf("unsupported job %0h wrote %0d scratch bytes", j.job_id, scratch_written(j)));
+      if (u_mem.bytes_written(j.get_addr('h78), j.get_addr('h78) + 2 * (64 + 4 * 16 * 2)) != 0 &&
+          j.word[0][17])
+        fail($sformatf("unsupported job %0h wrote precoder blocks", j.job_id));
+    end
+    foreach (jobs[i])
+      if (jobs[i].code == CodeUnsupported && tile_first_read.exists(i))
+        fail($sformatf("unsupported job %0h read its channel tiles", jobs[i].job_id));
+  endtask
+
+  // PERFORMANCE
+  // Full-carrier DFT-s-OFDM jobs are design figures, measured like target 1 but not held to it.
+  task automatic perf_dfts();
+    kt_tb_job j;
+    longint unsigned figure[2];
+    if (!dfts_built()) return;
+    for (int n = 0; n < 2; n++) begin
+      j = new_dfts_job(64, 8, 270, n == 0 ? 16'b1 : 16'b11, -1, 10.0, 30.0, 40.0);
+      if (caps[3:2] == 2'b11) j.set_mode(1, 12, 1, 0, 16'h0800, 0);
+      submit(j);
+      arm_watchdog(100_000);
+      doorbell();
+      close_batch(5_000_000);
+      figure[n] = j.finish - j.arrival;
+    end
+    foreach (figure[n])
+      $display("[tb] perf: design figure: %s, B 64, U 8, N 270, %0d DFT-s-OFDM layers: %0d cycles",
+               caps[2] ? "adaptive S 12" : "exact", n + 1, figure[n]);
+  endtask
+
+  task automatic run_dfts_test(input string name, output bit found);
+    found = 1;
+    case (name)
+      "top_dfts": test_dfts();
+      "top_dfts_errors": test_dfts_errors();
+      "top_dfts_deadlock": test_dfts_deadlock();
+      "top_dfts_fence": test_dfts_fence();
+      "top_dfts_backup": test_dfts_backup();
+      "top_min_unsupported": test_min_unsupported();
+      default: found = 0;
+    endcase
+  endtask
