@@ -70,17 +70,12 @@ void kt_dfts_job_t::resize(int rb_count, int layer_count) {
 }
 
 // AVERAGED GAIN
+// Every subcarrier of the allocation adds its mu16, erased or not, and the mean is rounded half up.
 kt_dfts_gain_t kt_model_dfts_gain(const kt_dfts_job_t &job, int layer) {
   int k_total = 12 * job.rbs;
   uint64_t sum = 0;
-  uint64_t count = 0;
-  for (int k = 0; k < k_total; k++) {
-    size_t n = size_t(k) * job.layers + layer;
-    if (job.layer_erased[n]) continue;
-    sum += uint32_t(job.mu16[n]);
-    count++;
-  }
-  int32_t mu_bar = count ? int32_t((sum + count / 2) / count) : 0;
+  for (int k = 0; k < k_total; k++) sum += uint32_t(job.mu16[size_t(k) * job.layers + layer]);
+  int32_t mu_bar = int32_t((sum + 6 * uint64_t(job.rbs)) / uint64_t(k_total));
   kt_dfts_gain_t gain;
   gain_terms(mu_bar, job.modulation[layer], job.llr_scale, gain);
   return gain;
