@@ -85,6 +85,8 @@ def make_channel(rng, model, width, antennas, layers):
         channel = kt_channels.channel_step(channel, other, model["step_at"])
     if "correlated" in model:
         channel = kt_channels.correlate(rng, channel, model["correlated"])
+    if "fade_db" in model:
+        channel = kt_channels.fade(channel, model["fade_from"], model["fade_db"])
     if "near_far_db" in model:
         channel = kt_channels.near_far(channel, model["near_far_db"])
     if "identical" in model:

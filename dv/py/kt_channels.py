@@ -127,6 +127,13 @@ def channel_step(channel, other, first):
     return stepped
 
 
+def fade(channel, first, fade_db):
+    """Weaken every layer by fade_db from subcarrier 'first' on."""
+    faded = channel.copy()
+    faded[first:] *= 10 ** (-fade_db / 20)
+    return faded
+
+
 def identical_users(channel, source, copy):
     """Give layer 'copy' exactly the channel of layer 'source'."""
     result = channel.copy()

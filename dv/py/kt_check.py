@@ -13,7 +13,7 @@ import kt_layout  # noqa: E402
 
 DEFAULT_TARGET_DB = -40.0
 DEFAULT_CHECKS = ("symbols", "flags", "status")
-MEMORY_CHECKS = ("llr_sign", "flags", "status", "robustness")
+MEMORY_CHECKS = ("llr_sign", "flags", "status", "robustness", "dfts_gain", "llr_magnitude")
 SYMBOL_CHECKS = ("symbols", "report")
 
 
@@ -197,6 +197,77 @@ def check_status(job_index, memory, reference, regions):
     return not problems
 
 
+# The status gives rho_bar in Q16.4, and mu_bar of the design is rounded to 16 bits, so the
+# measured SINR may differ from the float value by one LSB of Q16.4 and 1% of the value.
+DFTS_SINR_TOLERANCE = (1 / 16, 0.01)
+
+
+def check_dfts_gain(job_index, memory, reference, regions, job):
+    """The SINR of a DFT-s-OFDM layer is formed once from the allocation-averaged gain. The
+    status sum divided by the subcarriers must match rho_bar = mu_bar / (1 - mu_bar) of the float
+    model, and must not be the mean of the per-subcarrier SINRs where the two differ."""
+    prefix = f"job{job_index}_"
+    address, length = regions[f"job{job_index}_status"]
+    record = memory.read(address, length)
+    mu, rho = reference[prefix + "mu"], reference[prefix + "rho"]
+    width = mu.shape[0]
+    ok = True
+    for u, waveform in enumerate(per_layer_names(job["waveform"], job["layers"])):
+        if waveform != "dft-s-ofdm":
+            continue
+        kept = ~(reference[prefix + "clip_channel"] | reference[prefix + "zero_column"][:, u])
+        total = int.from_bytes(record[0x40 + 4 * u:0x44 + 4 * u], "little")
+        measured = total / 16 / max(int(kept.sum()), 1)
+        average, rho_bar = kt_float.dfts_gain(mu[:, u:u + 1])
+        rho_bar = float(rho_bar[0])
+        mean_rho = float(np.mean(rho[:, u]))
+        limit = DFTS_SINR_TOLERANCE[0] + DFTS_SINR_TOLERANCE[1] * rho_bar
+        good = abs(measured - rho_bar) <= limit
+        print(f"  job {job_index} layer {u}: SINR {measured:.3f} from the status over {int(kept.sum())} of {width} "
+              f"subcarriers, float rho_bar {rho_bar:.3f} (mu_bar {float(average[0]):.4f}), mean of the "
+              f"SINRs {mean_rho:.3f}, limit {limit:.3f} {'PASS' if good else 'FAIL'}")
+        ok &= good
+    return ok
+
+
+# Design LLRs are rounded to integers, and the equalized symbols, the transform and mu_bar carry
+# the design's own rounding, so an LLR may differ from the scaled float value by 1.5 LSB and 3%.
+# LLRs whose float value lies near the saturation limit are left out.
+LLR_TOLERANCE = (1.5, 0.03)
+LLR_COMPARED_BELOW = 120.0
+
+
+def check_llr_magnitude(job_index, memory, reference, regions, job):
+    """LLRs against the float model times the LLR scale, for every layer of the job."""
+    scale = kt_layout.unsigned_fixed(job["llr_scale"], 12) / 4096
+    ok = True
+    for u in range(job["layers"]):
+        expected = reference[f"job{job_index}_llr{u}"].reshape(-1) * scale
+        address, length = regions[f"job{job_index}_llr{u}"]
+        if length != expected.size:
+            raise CheckError(f"job {job_index} layer {u}: LLR region holds {length} bytes for {expected.size} LLRs")
+        llr = np.frombuffer(memory.read(address, length), dtype=np.int8).astype(float)
+        compared = np.abs(expected) < LLR_COMPARED_BELOW
+        error = np.abs(llr - expected)
+        limit = LLR_TOLERANCE[0] + LLR_TOLERANCE[1] * np.abs(expected)
+        outside = compared & (error > limit)
+        ratio = float(np.sum(np.abs(llr[compared])) / max(np.sum(np.abs(expected[compared])), 1e-9))
+        print(f"  job {job_index} layer {u}: {int(outside.sum())} of {int(compared.sum())} LLRs outside "
+              f"{LLR_TOLERANCE[0]} + {LLR_TOLERANCE[1]:.0%} of the float value, largest error "
+              f"{float(error[compared].max()) if compared.any() else 0.0:.2f}, magnitude ratio {ratio:.4f} "
+              f"{'PASS' if not outside.any() else 'FAIL'}")
+        if outside.any():
+            first = np.nonzero(outside)[0][:8]
+            print(f"    first at {first.tolist()}: LLR {llr[first].tolist()}, float {np.round(expected[first], 2).tolist()}")
+            ok = False
+    return ok
+
+
+def per_layer_names(value, layers):
+    values = list(value) if isinstance(value, (list, tuple)) else [value] * layers
+    return [v.lower() for v in values]
+
+
 ROBUSTNESS_SHARE = 0.99
 
 
@@ -280,6 +351,10 @@ def run(case_dir, symbol_dump=None, memory_dump=None):
                 ok &= check_status(index, memory, reference, regions)
             elif name == "robustness":
                 ok &= check_robustness(index, memory, reference, regions)
+            elif name == "dfts_gain":
+                ok &= check_dfts_gain(index, memory, reference, regions, job)
+            elif name == "llr_magnitude":
+                ok &= check_llr_magnitude(index, memory, reference, regions, job)
             elif name == "report":
                 ok &= report_symbols(index, measured[index], reference, job)
             else:
