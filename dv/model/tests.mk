@@ -42,7 +42,7 @@ test-float_model:
 # The case specs of the modes run through the model alone and checked against the float model,
 # so that the targets are held on the specification itself, apart from any design.
 MODEL_CASES := adaptive_accuracy approximate_report stress_robustness corner_boundary_step review_bases \
-               review_spread
+               review_spread dfts_faded
 MODEL_LIB   := $(BUILD_DIR)/model_cases/libkt_model.so
 
 UNIT_TESTS += model_cases
@@ -56,7 +56,7 @@ test-model_cases: $(MODEL_LIB)
 	@status=0; for name in $(MODEL_CASES); do \
 	  dir=$(BUILD_DIR)/model_cases/$$name; \
 	  python3 dv/py/kt_case.py dv/tests/cases/$$name.json $$dir > /dev/null || { status=1; continue; }; \
-	  python3 dv/py/kt_model_run.py $$dir --model $(MODEL_LIB) || { status=1; continue; }; \
+	  python3 dv/py/kt_model_run.py $$dir --model $(MODEL_LIB) --caps 0xD || { status=1; continue; }; \
 	  python3 dv/py/kt_check.py $$dir --symbols $$dir/symbols.txt --memory $$dir/dump.hex \
 	    || { echo "$$name: kt_check.py failed"; status=1; }; \
 	done; exit $$status
