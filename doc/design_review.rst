@@ -17,15 +17,15 @@ Plan review
    * - A DFT-s-OFDM job on 270 RBs followed by a full CP job deadlocks, because the next job's LLRs fill the gather banks and the demapper while the transform pass waits behind them.
      - high
      - The scheduler retires no RE of the next job while a transform pass runs, tile reads go only into reserved space, and scratch reads have priority on the sample port. Stated in the specification. The IDFT is not built, so the case cannot arise yet.
-     - Not written: needs the IDFT.
+     - ``top_dfts_deadlock`` (two DFT-s-OFDM layers on 270 RBs followed at once by a full-carrier job of 8 CP-OFDM layers at 256QAM, 200 cycles of latency and 10% of ready withheld, the cycle bound checked on both jobs, both bit-exact), ``top_dfts_backup`` (the next job's tiles are read while the pass runs).
    * - A transform pass reads scratch rows whose writes are still in flight.
      - high
      - The transform pass starts only after every scratch write of the job has its write response.
-     - Not written: needs the IDFT.
+     - ``top_dfts_fence`` (scratch write responses held 8,000 cycles past the job's last scratch write, and a job with write responses 3,000 cycles after the data against reads after 50). A monitor on the ports fails any scratch read issued while a scratch write of its job has no response or a scratch byte of the job is unwritten, in every top-level test.
    * - Averaging SINR over a half-faded DFT-s-OFDM allocation reports 17 times too much confidence.
      - high
      - Only mu is averaged, and rho is formed once from the average.
-     - Not written: needs the IDFT.
+     - ``top_dfts_faded`` (one half of the allocation 20 dB down, gains near 0.99 and 0.5: the status SINR matches the float rho_bar within 1/16 + 1% and every LLR the float model within 1.5 + 3%), and ``model_cases`` holds the bit-true model to the same case.
    * - One exponent per matrix leaves the strong layers 4 bits at a 40 dB spread, with -17 dB error and a reported 57 dB SINR.
      - high
      - Per-layer power-of-two scaling inside the 40-bit accumulators (A' = E A E), folded back into x, mu and the LLR scale.
@@ -49,7 +49,7 @@ Plan review
    * - Full-carrier DFT-s-OFDM layers cannot meet 150,000 cycles.
      - high
      - Target 1 is measured on CP-OFDM layers, and DFT-s-OFDM jobs are reported separately.
-     - Not written: needs the IDFT.
+     - ``make perf`` measures full-carrier jobs (270 RBs, 64 antennas, 8 layers) with one and with two DFT-s-OFDM layers and prints them as design figures beside target 1.
    * - At 3% delay spread most subcarriers are promoted, far past a 9,000-cycle Cholesky budget.
      - medium
      - The Cholesky engine sustains the Gram array's rate, so full promotion runs at exact-mode speed.
@@ -77,7 +77,7 @@ Second review
    * - The next job fills both gather banks before a DFT-s-OFDM job's transform pass starts.
      - high
      - The specification blocks retirement of the next job from the DFT-s-OFDM job's last retired subcarrier until its last transform-pass LLR has entered the packer.
-     - Not written: needs the IDFT.
+     - ``top_dfts_backup`` (a CP-OFDM job waits behind a pass that runs on four DFT-s-OFDM layers, bit-exact), ``top_dfts_deadlock``.
    * - The SINR of a Neumann-approximated inverse is wrong by a factor of 900, or negative.
      - high
      - The noise fraction 1 - mu is formed directly as (N0/Es + loading) X_ii for every inverse, with the noise term kept at its own exponent. The Neumann error term is stated for adaptive mode.
