@@ -70,6 +70,7 @@
   longint unsigned scratch_last_read[int];
   longint unsigned scratch_reads[int];
   longint unsigned tile_first_read[int];
+  longint unsigned tile_reads[int][$];  // cycles of every channel tile read of a job
   longint unsigned fence_errors = 0;
 
   initial foreach (fence_aw_job[i]) fence_aw_job[i] = -1;
@@ -143,6 +144,7 @@
       if (chn_arvalid && chn_arready) begin
         automatic int i = tile_job_of(chn_araddr);
         if (i >= 0 && !tile_first_read.exists(i)) tile_first_read[i] = cycle;
+        if (i >= 0) tile_reads[i].push_back(cycle);
       end
     end
 
@@ -370,6 +372,8 @@
   // wait in the window behind the retirement hold.
   task automatic test_dfts_backup();
     kt_tb_job first, second, third;
+    int pass, next;
+    int unsigned ahead = 0, meanwhile = 0, behind = 0;
     set_memory(100, 100, 10, 1);
     configure(40'h00_006A_0000, 8, 65536);
     if (!dfts_built()) return;
@@ -379,19 +383,23 @@
     submit(first);
     submit(second);
     submit(third);
+    pass = jobs.size() - 3;
+    next = jobs.size() - 2;
     arm_watchdog(0);
     doorbell();
     close_batch();
-    if (!tile_first_read.exists(jobs.size() - 2) || !scratch_last_read.exists(jobs.size() - 3))
-      fail("backup case not reached");
-    else if (tile_first_read[jobs.size()-2] > scratch_last_read[jobs.size()-3])
-      fail($sformatf("the next job read its first tile at %0d, after the pass's last scratch read at %0d",
-                     tile_first_read[jobs.size()-2], scratch_last_read[jobs.size()-3]));
-    else
-      $display("[tb] next job's first tile read at %0d, pass scratch reads %0d to %0d",
-               tile_first_read[jobs.size()-2], scratch_first_read[jobs.size()-3],
-               scratch_last_read[jobs.size()-3]);
     dfts_report();
+    if (!tile_reads.exists(next) || !scratch_first_read.exists(pass)) begin
+      fail("backup case not reached");
+      return;
+    end
+    foreach (tile_reads[next][n])
+      if (tile_reads[next][n] < scratch_first_read[pass]) ahead++;
+      else if (tile_reads[next][n] <= scratch_last_read[pass]) meanwhile++;
+      else behind++;
+    $display("[tb] next job's channel tile reads: %0d before the pass, %0d during it, %0d after it", ahead,
+             meanwhile, behind);
+    if (ahead + meanwhile == 0) fail("the next job read no tile before the pass ended");
   endtask
 
   // MINIMAL BUILD
