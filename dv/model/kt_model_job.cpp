@@ -293,7 +293,7 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
   uint32_t waveform = d.word[8] & 0xFFFF;
   uint64_t smp_addr = d.addr(0x28), chn_addr = d.addr(0x38), llr_addr = d.addr(0x48), fault_addr = d.addr(0x58);
   uint64_t status_addr = d.addr(0x60) & ~uint64_t(63);
-  uint64_t scratch_addr = d.addr(0x68);
+  uint64_t scratch_addr = d.addr(0x68) & ~uint64_t(63);
   uint32_t smp_stride = d.word[0x30 / 4], chn_stride = d.word[0x40 / 4], llr_stride = d.word[0x50 / 4];
   int b = antenna_code <= 2 ? 16 << antenna_code : 0;
   res.job_id = d.word[1];

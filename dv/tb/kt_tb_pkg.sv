@@ -296,7 +296,7 @@ package kt_tb_pkg;
       layers = word[0][4:0];
       antennas = 16 << word[0][6:5];
       dfts = word[8][15:0] & 16'((32'd1 << layers) - 1);
-      scratch_addr = get_addr('h68);
+      scratch_addr = {get_addr('h68)[39:6], 6'd0};
       rbs = word[2][24:16];
       mode = word[0][9:8];
       for (int l = 0; l < 16; l++) qm[l] = 2 * (mods[4*l+:2] + 1);
@@ -320,15 +320,13 @@ package kt_tb_pkg;
 
     // DFT-s-OFDM layers of a built job, with a scratch buffer of its own. N must be one of the
     // supported lengths. Bits of the waveform word above U keep their random values, which the
-    // block ignores. With word_aligned set the buffer starts at a random multiple of 4 within its
-    // first line, because the specification does not ask for a 64-byte aligned scratch base.
-    function void set_dfts(logic [15:0] mask, bit word_aligned = 0);
+    // block ignores, and so may bits 5:0 of SCRATCH_ADDR.
+    function void set_dfts(logic [15:0] mask, bit low_bits = 0);
       logic [15:0] used = 16'((32'd1 << layers) - 1);
       dfts = mask & used;
       word['h20/4] = {16'd0, (word['h20/4][15:0] & ~used) | dfts};
-      scratch_addr = kt_tb_heap::take(576 * longint'(rbs) * layers + 64, 64);
-      if (word_aligned) scratch_addr += addr_t'(4 * $urandom_range(0, 15));
-      set_addr('h68, scratch_addr);
+      scratch_addr = kt_tb_heap::take(576 * longint'(rbs) * layers, 64);
+      set_addr('h68, scratch_addr | addr_t'(low_bits ? $urandom_range(1, 63) : 0));
     endfunction
 
     // A valid exact-mode job with its inputs. mod_code below 0 draws one per layer.
@@ -442,7 +440,8 @@ package kt_tb_pkg;
                                                   input int unsigned subcarriers,
                                                   input int unsigned lanes,
                                                   input int unsigned read_latency,
-                                                  input int unsigned write_latency);
+                                                  input int unsigned write_latency,
+                                                  input int unsigned dfts_layers = 0);
     longint unsigned c = antennas / 2;
     longint unsigned gram;
     if (lanes == 0) lanes = 1;
@@ -450,7 +449,9 @@ package kt_tb_pkg;
     if (gram > c) c = gram;
     if (3 * layers > c) c = 3 * layers;
     if (cholesky_interval(layers) > c) c = cholesky_interval(layers);
-    return 4000 + 4 * (longint'(read_latency) + write_latency) + 3 * longint'(subcarriers) * c;
+    return 4000 + 4 * (longint'(read_latency) + write_latency) + 3 * longint'(subcarriers) * c +
+        (dfts_layers == 0 ? 0 : 3 * (12 * longint'(dfts_layers) * (subcarriers + 32) + 8 * subcarriers) +
+         4 * (longint'(read_latency) + write_latency));
   endfunction
 
   function automatic string code_name(input int code);

@@ -21,8 +21,8 @@
     return choices[$urandom_range(0, choices.size() - 1)];
   endfunction
 
-  // A job with DFT-s-OFDM layers where mask is set, half of them with a scratch base that is not
-  // 64-byte aligned.
+  // A job with DFT-s-OFDM layers where mask is set, half of them with random bits 5:0 in
+  // SCRATCH_ADDR, which the block ignores.
   function automatic kt_tb_job new_dfts_job(input int unsigned antennas, input int unsigned layers,
                                             input int unsigned rbs, input logic [15:0] mask,
                                             input int mod_code = -1, input real spread_db = 10.0,
