@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "kt_model.h"
+#include "kt_model_dfts.h"
 
 namespace {
 
@@ -394,6 +395,7 @@ struct job_spec_t {
   uint32_t llr_scale = 4096;
   uint32_t job_id = 0x1234;
   uint64_t ring = 0x10000, smp = 0x100000, chn = 0x400000, llr = 0x800000, fault = 0xC00000, status = 0xD00000;
+  uint64_t scratch = 0xE00000;
   uint32_t smp_stride = 0, chn_stride = 0, llr_stride = 0;
   int index = 0;
 };
@@ -427,6 +429,7 @@ void write_descriptor(const job_spec_t &j) {
   put32(d + 0x50, j.llr_stride);
   put_addr(0x58, j.fault);
   put_addr(0x60, j.status);
+  put_addr(0x68, j.scratch);
   kt_model_mem_write(j.ring + 256 * uint64_t(j.index), d, 256);
 }
 
@@ -1157,6 +1160,189 @@ int run_small(const job_spec_t &j) {
         write_iq(j.smp + uint64_t(t) * j.smp_stride + 4 * (uint64_t(k) * j.b + a), int32_t(2000 * gauss()), int32_t(2000 * gauss()));
     }
   return kt_model_run_job(j.ring, uint32_t(j.index));
+}
+
+// DFT-S-OFDM JOBS
+// Layer 1 of a small job is a DFT-s-OFDM layer. Its scratch words must be the equalized symbols,
+// and its LLRs the max-log values of a double-precision unitary IDFT of those words with the
+// averaged gain, within 1.5 LSB and 3%.
+struct dfts_view_t {
+  std::map<uint64_t, uint8_t> bytes;
+  bool has(uint64_t a) const { return bytes.count(a) != 0; }
+  int8_t llr(uint64_t a) const { return int8_t(bytes.at(a)); }
+  uint32_t word(uint64_t a) const {
+    uint32_t v = 0;
+    for (int n = 0; n < 4; n++) v |= uint32_t(bytes.at(a + n)) << (8 * n);
+    return v;
+  }
+};
+
+void dfts_row_llrs(const job_spec_t &j, int handle, const dfts_view_t &view, int t, int &compared, int &outside) {
+  int m = 12 * j.rbs, code = j.mods[1], qm = qm_of(code);
+  int32_t mu_bar16 = 0, rho_bar = 0;
+  check(kt_model_job_dfts_gain(handle, 1, &mu_bar16, &rho_bar) == 1, "dfts: no averaged gain");
+  double mu = mu_bar16 / 65536.0, rho = mu / (1 - mu);
+  std::vector<cd> x(m), y(m);
+  uint64_t row = j.scratch + 576 * uint64_t(j.rbs) + 48 * uint64_t(j.rbs) * t;
+  for (int k = 0; k < m; k++) {
+    uint32_t w = view.word(row + 4 * k);
+    x[k] = cd(int16_t(w & 0xFFFF), int16_t(w >> 16)) / 4096.0;
+  }
+  for (int n = 0; n < m; n++) {
+    cd sum = 0;
+    for (int k = 0; k < m; k++) sum += x[k] * std::polar(1.0, 2 * M_PI * double(n) * k / m);
+    y[n] = sum / std::sqrt(double(m));
+  }
+  std::vector<std::pair<double, int>> levels;
+  pam_levels(code, levels);
+  uint64_t base = j.llr + j.llr_stride + uint64_t(qm) * m * t;
+  for (int n = 0; n < m; n++)
+    for (int b = 0; b < qm; b++) {
+      double comp = (b % 2 ? y[n].imag() : y[n].real()) / mu;
+      double best[2] = {1e30, 1e30};
+      for (auto &lv : levels) {
+        int bit = lv.second >> (b / 2) & 1;
+        best[bit] = std::min(best[bit], (comp - lv.first) * (comp - lv.first));
+      }
+      double want = j.llr_scale / 4096.0 * rho * (best[1] - best[0]);
+      if (std::fabs(want) >= 120) continue;
+      compared++;
+      if (std::fabs(view.llr(base + uint64_t(qm) * n + b) - want) > 1.5 + 0.03 * std::fabs(want)) outside++;
+    }
+}
+
+void test_dfts_jobs() {
+  // the example of the specification, and the mean rounded half up
+  {
+    kt_dfts_job_t job;
+    job.resize(1, 1);
+    job.dfts = 1;
+    job.llr_scale = 4096;
+    for (int k = 0; k < 12; k++) job.mu16[k] = 32768;
+    kt_dfts_gain_t g = kt_model_dfts_gain(job, 0);
+    check(g.mu_bar16 == 32768 && g.rho_bar == 16, "dfts: mu_bar16 %d rho_bar %d for a gain of one half", g.mu_bar16,
+          g.rho_bar);
+    for (int k = 0; k < 12; k++) job.mu16[k] = 1000 + (k < 6);
+    check(kt_model_dfts_gain(job, 0).mu_bar16 == 1001, "dfts: a mean of 1000.5 is not rounded up");
+    for (int k = 0; k < 12; k++) job.mu16[k] = 65536;
+    g = kt_model_dfts_gain(job, 0);
+    check(g.mu_bar16 == 65536 && g.rho_bar == 1048575, "dfts: full gain gives mu_bar16 %d rho_bar %d", g.mu_bar16,
+          g.rho_bar);
+  }
+
+  // refused without the IDFT, run with it
+  for (int built = 0; built < 2; built++) {
+    kt_model_reset();
+    kt_model_set_caps(built ? 0xD : 0xC);
+    job_spec_t j = small_job(16);
+    j.waveform = 0xFFF2;  // bits above U are ignored
+    kt_model_result_t r = result_of(run_small(j));
+    check(r.code == (built ? KT_MODEL_OK : KT_MODEL_UNSUPPORTED), "dfts: code %d with CAPS bit 0 %d", r.code, built);
+  }
+
+  // a healthy job: scratch words, LLRs against double precision, the SINR word
+  kt_model_reset();
+  kt_model_set_caps(0xD);
+  job_spec_t j = small_job(32);
+  encode_noise(1e7, j.noise_mant, j.noise_exp);
+  j.mods[1] = 1;
+  j.waveform = 2;
+  j.scratch = 0xE00000 + 17;  // bits 5:0 are ignored
+  default_strides(j);
+  int handle = run_small(j);
+  j.scratch &= ~uint64_t(63);
+  kt_model_result_t r = result_of(handle);
+  check(r.code == KT_MODEL_OK, "dfts job: code %d", r.code);
+  dfts_view_t view{claimed_bytes()};
+  int m = 12 * j.rbs, compared = 0, outside = 0, scratch_wrong = 0;
+  for (int t = 0; t < 12; t++)
+    for (int k = 0; k < m; k++) {
+      int32_t xi, xq, erased;
+      kt_model_job_eq(handle, k, t, 1, &xi, &xq, &erased);
+      uint64_t at = j.scratch + 576 * uint64_t(j.rbs) + 4 * (uint64_t(m) * t + k);
+      uint32_t want = erased ? 0 : (uint32_t(xi) & 0xFFFF) | (uint32_t(xq) & 0xFFFF) << 16;
+      if (!view.has(at) || view.word(at) != want) scratch_wrong++;
+    }
+  check(scratch_wrong == 0, "dfts job: %d scratch words differ from the equalized symbols", scratch_wrong);
+  check(!view.has(j.scratch) && !view.has(j.scratch + 576 * uint64_t(j.rbs) - 1),
+        "dfts job: scratch of a CP-OFDM layer claimed");
+  for (int t = 0; t < 12; t++) dfts_row_llrs(j, handle, view, t, compared, outside);
+  std::printf("dfts: %d LLRs of a DFT-s-OFDM layer against double precision, %d outside 1.5 + 3%%\n", compared,
+              outside);
+  check(compared > 2000 && outside == 0, "dfts job: %d of %d LLRs outside the tolerance", outside, compared);
+  int32_t mu_bar16, rho_bar;
+  kt_model_job_dfts_gain(handle, 1, &mu_bar16, &rho_bar);
+  check(view.word(j.status + 0x44) == uint32_t(rho_bar) * uint32_t(m), "dfts job: SINR word %u for rho_bar %d",
+        view.word(j.status + 0x44), rho_bar);
+
+  // a clipped sample erases its row, a zero channel column every row of the layer
+  for (int zero = 0; zero < 2; zero++) {
+    kt_model_reset();
+    kt_model_set_caps(0xD);
+    write_descriptor(j);
+    clear_inputs(j);
+    for (int k = 0; k < m; k++)
+      for (int a = 0; a < j.b; a++) {
+        for (int l = 0; l < j.u; l++)
+          write_iq(j.chn + uint64_t(l) * j.chn_stride + 4 * (uint64_t(k) * j.b + a),
+                   zero && l == 1 && k == 7 ? 0 : int32_t(1000 * gauss()), int32_t(zero && l == 1 && k == 7 ? 0 : 1000 * gauss()));
+        for (int t = 0; t < 12; t++)
+          write_iq(j.smp + uint64_t(t) * j.smp_stride + 4 * (uint64_t(k) * j.b + a),
+                   t == 3 && k == 5 && a == 0 ? 32767 : int32_t(2000 * gauss()), int32_t(2000 * gauss()));
+      }
+    handle = kt_model_run_job(j.ring, 0);
+    view.bytes = claimed_bytes();
+    kt_model_job_dfts_gain(handle, 1, &mu_bar16, &rho_bar);
+    int nonzero[12] = {};
+    for (int t = 0; t < 12; t++)
+      for (int n = 0; n < 4 * m; n++) nonzero[t] += view.llr(j.llr + j.llr_stride + 4 * uint64_t(m) * t + n) != 0;
+    bool rows_ok = true;
+    for (int t = 0; t < 12; t++) rows_ok &= (nonzero[t] == 0) == (zero || t == 3);
+    check(rows_ok, "dfts erasure %d: rows with LLRs %d %d %d %d", zero, nonzero[0], nonzero[3], nonzero[4], nonzero[11]);
+    check(view.word(j.status + 0x44) == uint32_t(rho_bar) * uint32_t(m - zero), "dfts erasure %d: SINR word %u, rho_bar %d",
+          zero, view.word(j.status + 0x44), rho_bar);
+  }
+
+  // a scratch read error aborts the job, and any burst start from the row to the byte is accepted
+  {
+    kt_model_reset();
+    kt_model_set_caps(0xD);
+    uint64_t row = j.scratch + 576 * uint64_t(j.rbs) + 48 * uint64_t(j.rbs) * 6, at = row + 100;
+    kt_model_err_add(at, at, 0, KT_MODEL_RESP_DECERR);
+    handle = run_small(j);
+    r = result_of(handle);
+    check(r.code == KT_MODEL_ABORTED && r.detail == 2 && !r.addr_known, "scratch read error: code %d detail %d", r.code,
+          r.detail);
+    check(kt_model_job_accepts(handle, row, 2) && kt_model_job_accepts(handle, at, 2) &&
+              kt_model_job_accepts(handle, row & ~uint64_t(127), 2) && !kt_model_job_accepts(handle, at + 1, 2) &&
+              !kt_model_job_accepts(handle, row, 1),
+          "scratch read error: accepted addresses wrong");
+    view.bytes = claimed_bytes();
+    check(!view.has(row) && !view.has(j.llr + j.llr_stride), "scratch read error: outputs claimed");
+  }
+
+  // a scratch write error: WRITE_ERROR, and the LLRs of rows in the failed page are not claimed
+  {
+    kt_model_reset();
+    kt_model_set_caps(0xD);
+    uint64_t row = j.scratch + 576 * uint64_t(j.rbs) + 48 * uint64_t(j.rbs) * 2;
+    kt_model_err_add(row, row + 63, 1, KT_MODEL_RESP_SLVERR);
+    handle = run_small(j);
+    r = result_of(handle);
+    view.bytes = claimed_bytes();
+    uint64_t page = row / 4096;
+    int known_rows = 0, unknown_rows = 0;
+    for (int t = 0; t < 12; t++) {
+      uint64_t lo = j.scratch + 576 * uint64_t(j.rbs) + 48 * uint64_t(j.rbs) * t, hi = lo + 48 * j.rbs - 1;
+      bool hit = lo / 4096 <= page && page <= hi / 4096;
+      bool claimed = view.has(j.llr + j.llr_stride + 4 * uint64_t(m) * t);
+      if (hit != claimed) unknown_rows += hit, known_rows += !hit;
+      else check(false, "scratch write error: row %d claimed %d with the failed page %d", t, claimed, hit);
+    }
+    check(r.code == KT_MODEL_WRITE_ERROR && unknown_rows > 0, "scratch write error: code %d, %d rows unknown", r.code,
+          unknown_rows);
+  }
+  kt_model_set_caps(0);
 }
 
 void test_errors() {
@@ -2005,6 +2191,7 @@ int main(int argc, char **argv) {
     test_errors();
     test_idft();
     test_precoder();
+    test_dfts_jobs();
   }
   std::printf("%ld checks, %ld failed\n", checks, failures);
   if (checks == 0 || failures) {
