@@ -45,7 +45,7 @@ package kt_tb_pkg;
   localparam int KindLlr = 0;
   localparam int KindFault = 1;
   localparam int KindStatus = 2;
-  localparam int KindScratch = 3;
+  localparam int KindScratch = 4;
 
   // Input and output buffers are taken in address order with random gaps, so every job has its
   // own bytes and runs start at varied offsets from 4 KB boundaries.
