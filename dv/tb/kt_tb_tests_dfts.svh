@@ -317,33 +317,39 @@
   endtask
 
   // FENCE
-  // Scratch write responses are held well past the job's last scratch write, and in a second job
-  // every write response comes far later than read data. No scratch read may come before them.
+  // The write responses of two scratch bursts are held well past the job's last scratch write,
+  // one in the middle of a row and one at the end of the last row. In a second job every write
+  // response comes 1,000 cycles after its data and read data after 50. No scratch read may come before them. Only
+  // two bursts are held, because holding 16 would stop every write of the port.
   task automatic test_dfts_fence();
     kt_tb_job j;
     int index;
     longint unsigned start;
-    addr_t lo, hi;
+    addr_t middle, last;
     set_memory(50, 50, 5, 1);
     configure(40'h00_0066_0000, 8, 65536);
     if (!dfts_built()) return;
 
     // held responses
     j = new_dfts_job(32, 4, 24, 16'b0101);
-    lo = j.scratch_row(0);
-    hi = j.scratch_row(3) + addr_t'(j.scratch_bytes()) - 1;
-    u_mem.withhold_write(2, lo, hi, 0);
+    middle = scratch_byte(j, 0, 5);
+    last = j.scratch_row(2) + addr_t'(j.scratch_bytes()) - 1;
+    u_mem.withhold_write(2, middle, middle, 0);
+    u_mem.withhold_write(2, last, last, 0);
     submit(j);
     submit(new_dfts_job(16, 2, 8, 16'b11));
     index = jobs.size() - 2;
     doorbell();
     arm_watchdog(40_000);
     start = cycle;
-    while (scratch_written(j) < 2 * j.scratch_bytes() && cycle - start < 500_000) @(posedge clk);
-    if (scratch_written(j) < 2 * j.scratch_bytes()) fail("the held job never wrote its scratch rows");
-    $display("[tb] every scratch byte written at cycle %0d, responses held for 8000 cycles", cycle);
+    while ((scratch_written(j) < 2 * j.scratch_bytes() || u_mem.write_hold_age(2) == 0) &&
+           cycle - start < 500_000)
+      @(posedge clk);
+    if (scratch_written(j) < 2 * j.scratch_bytes() || u_mem.write_hold_age(2) == 0)
+      fail("the held job never wrote its scratch rows");
+    $display("[tb] every scratch byte written at cycle %0d, two responses held for 8000 cycles more", cycle);
     u_clkrst.wait_cycles(8000);
-    if (scratch_first_read.exists(index)) fail("scratch read while every scratch response was held");
+    if (scratch_first_read.exists(index)) fail("scratch read while scratch write responses were held");
     u_mem.release_writes(2, u_mem.cycle);
     close_batch();
     clear_errors();
@@ -352,9 +358,10 @@
       fail($sformatf("first scratch read at %0d, last scratch response at %0d", scratch_first_read[index],
                      fence_last_b[index]));
 
-    // write responses 3000 cycles after the data, reads after 50
-    u_mem.set_write_port(3000, 5, 5, 5, 1);
-    j = new_dfts_job(16, 3, 24, 16'b111);
+    // write responses 1000 cycles after the data, reads after 50
+    u_mem.set_write_port(1000, 5, 5, 5, 1);
+    write_latency = 1000;
+    j = new_dfts_job(16, 3, 12, 16'b111);
     submit(j);
     index = jobs.size() - 1;
     doorbell();
