@@ -8,6 +8,12 @@ Failing tests
 
 - Test ``model_idft_saturation`` fails: the IDFT misses the error bound of ``doc/arithmetic.rst`` on full-scale inputs whose corners add up in phase at one output. That output saturates at about 1.27 x 32,767 sqrt(M), every buffer then rounds at a step set by this peak, and the error of the other outputs reaches up to 2.2 times the RMS limit and 2.5 times the peak limit at 23 of the 53 lengths. The design gives the same outputs as the C++ model on such inputs (``make test-idft``), so the bound as written does not hold for every input, and the specification has yet to restrict it or change the stages.
 - Test ``top_promotion_rate`` fails: a 24-RB job at 64 antennas and 8 layers with every step promoted takes 12,762 cycles against 12,284 in exact mode (3.9% more), and the test allows 1% more. A promoted subcarrier needs 34 window words at 8 layers (14 for the feed, 10 each for the step and the Cholesky request) against 24 in exact mode, and the step engine adds about 90 cycles ahead of every promoted Cholesky request. On the full carrier full promotion costs 0.6% (``make perf``: 122,262 cycles against 121,525 in exact mode), so the loss is at the start and end of a short job.
+- Test ``top_dfts`` fails: the transform pass is not built, so ``CAPS`` bit 0 reads 0 and the test stops at that check.
+- Test ``top_dfts_errors`` fails: the transform pass is not built, so ``CAPS`` bit 0 reads 0 and the test stops at that check.
+- Test ``top_dfts_deadlock`` fails: the transform pass is not built, so ``CAPS`` bit 0 reads 0 and the test stops at that check.
+- Test ``top_dfts_fence`` fails: the transform pass is not built, so ``CAPS`` bit 0 reads 0 and the test stops at that check.
+- Test ``top_dfts_backup`` fails: the transform pass is not built, so ``CAPS`` bit 0 reads 0 and the test stops at that check.
+- Test ``top_dfts_faded`` fails: the transform pass is not built, so ``CAPS`` bit 0 reads 0 and the test stops at that check.
 
 Missing features
 ----------------
@@ -121,7 +127,12 @@ Weaknesses
 - The IDFT relies on its source for a supported N_RB, a stable length over the transform and ``last`` on the M-th point. Only the checker's assertions catch a broken contract, and the unit does not recover from one.
 - The IDFT error bound is held against ``numpy.fft`` on 96 transforms of one seed (``make test-idft``) and against a direct double-precision transform on seven kinds of input at every length (``make test-model_selftest``). The IDFT has no formal proof.
 - The inputs that ``idft_cases.py`` draws cannot tell a padding stage with g = 0 from one with g = 1, because the two differ only when the stage before leaves no headroom. Of the concentrated and saturating transforms that the C++ model adds to ``make test-idft``, one (M = 900) tells them apart.
-- The top-level testbench links the IDFT of the C++ model but does not call it, because the transform pass is not built.
+- The scratch read error of ``top_dfts_errors`` accepts as the reported address any burst start from the start of the failing row, rounded down to a 128-byte beat, up to the failing byte within its 4 KB page, because the specification does not fix how a row read is split into bursts.
+- No test withholds a scratch read past ``TIMEOUT``, holds a scratch write response past ``TIMEOUT`` (which the fence counts as answered), or resets the block during a transform pass.
+- After a scratch write error the scratch bytes of the failed burst's 4 KB page are not known, so the model claims no LLR of a row that reads that page. ``top_dfts_errors`` checks that every such LLR is written exactly once, not its value.
+- The scratch fence monitor keys its records by the testbench's job registry and is not cleared by a reset, so its figures serve tests without a reset.
+- ``top_dfts`` draws up to 8 layers and 16 RBs per job at its default plusargs, beside one 270-RB job. Sixteen layers run only with ``+max_layers=16``.
+- ``top_dfts_faded`` compares with the float model only LLRs below 120 in magnitude. Saturated LLRs are held bit-exact against the C++ model only.
 - The precoder export drops the lines of an aborted job at its output, but still computes the job's RBs. It pairs the channel and the inverse of an RB by arrival order, so a unit upstream that drops one half of an aborted job's RB and not the other would pair the wrong halves (the checker's ``a_same_subcarrier`` fires). The wiring must deliver both halves of every RB or neither, or the unit must match them by tag and subcarrier.
 - The precoder's shared exponent comes from the bound ``(A^-1)_ii`` on every column, not from the largest weight, so a column spread evenly over 64 antennas uses about 12 of the 16 bits. One exponent per RB also leaves the strong layers' columns with fewer bits than the weak layer's at a large power spread.
 - The precoder's error bound is a first-order bound and is claimed only where ``kappa^1.5 U 2^-14.5 <= 1/8``. Of the 90 drawn blocks of ``make test-precoder``, 9 (square 16-antenna channels and identical users) are outside that range and are held bit-exact only.
