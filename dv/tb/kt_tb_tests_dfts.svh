@@ -169,6 +169,33 @@
     end
   endfunction
 
+  // NOISE from the job's own channel at subcarrier 0, so that the SINR of a layer after
+  // equalization is near snr_db and its averaged gain lies well inside (0, 1). Without this many
+  // jobs see no noise after alignment, so that every gain is one and every LLR saturates.
+  function automatic void set_noise_for(input kt_tb_job j, input real snr_db);
+    real power = 0.0;
+    real n0;
+    int exponent = 0;
+    addr_t chn = j.get_addr('h38);
+    for (int unsigned l = 0; l < j.layers; l++)
+      for (int unsigned b = 0; b < j.antennas; b++) begin
+        addr_t at = chn + addr_t'(l * j.word['h40/4] + 4 * b);
+        logic [511:0] line = u_mem.read_line({at[39:6], 6'd0});
+        logic [31:0] value = line[8*at[5:0]+:32];
+        power += real'($signed(value[15:0])) ** 2 + real'($signed(value[31:16])) ** 2;
+      end
+    n0 = power / j.layers * 10.0 ** (-snr_db / 10.0) + 1.0;
+    while (n0 >= 65535.0) begin
+      n0 /= 2.0;
+      exponent++;
+    end
+    while (n0 < 32768.0) begin
+      n0 *= 2.0;
+      exponent--;
+    end
+    j.word['h0C/4] = {8'd0, 8'(exponent), 16'($rtoi(n0))};
+  endfunction
+
   // RANDOM JOBS
   // Lengths, layers, modulations and modes are drawn, and so is the share of DFT-s-OFDM layers:
   // every layer, some of them, or none.
@@ -192,6 +219,10 @@
         2: j.set_mode(2, 0, $urandom_range(1, 3), 1'($urandom), random_tau(), 0);
         default: ;
       endcase
+    if (j.dfts != 0 && $urandom_range(0, 3) != 0) begin
+      set_noise_for(j, real'($urandom_range(0, 25)));
+      j.word['h14/4] = {16'd0, 16'($urandom_range(16'h0100, 16'h1000))};
+    end
     if (j.dfts != 0 && $urandom_range(0, 2) == 0) plant_erasures(j);
     return j;
   endfunction
@@ -407,6 +438,7 @@
     $display("[tb] next job's channel tile reads: %0d before the pass, %0d during it, %0d after it", ahead,
              meanwhile, behind);
     if (ahead + meanwhile == 0) fail("the next job read no tile before the pass ended");
+    if (behind == 0) fail("the next job read every tile before the pass ended, so it never waited for it");
   endtask
 
   // MINIMAL BUILD
