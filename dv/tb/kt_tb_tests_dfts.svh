@@ -496,8 +496,9 @@
       figure[n] = j.finish - j.arrival;
     end
     foreach (figure[n])
-      $display("[tb] perf: design figure: %s, B 64, U 8, N 270, %0d DFT-s-OFDM layers: %0d cycles",
-               caps[2] ? "adaptive S 12" : "exact", n + 1, figure[n]);
+      $display("[tb] perf: design figure: %s, B 64, U 8, N 270, %s: %0d cycles",
+               caps[2] ? "adaptive S 12" : "exact", n == 0 ? "one DFT-s-OFDM layer" : "two DFT-s-OFDM layers",
+               figure[n]);
   endtask
 
   task automatic run_dfts_test(input string name, output bit found);
