@@ -25,7 +25,7 @@ Missing features
 Targets not met or not measured
 -------------------------------
 
-- A 270-RB adaptive job at 64 antennas and 8 layers takes 175,920 cycles with one DFT-s-OFDM layer and 214,399 with two (``make perf``, design figures), against 120,030 for a CP-OFDM slot of 273 RBs. The second layer adds 38,479 cycles, about one point per cycle, but the first adds about 56,000, and where the other 17,000 go has not been measured.
+- A 270-RB adaptive job at 64 antennas and 8 layers takes 175,920 cycles with one DFT-s-OFDM layer and 214,399 with two (``make perf``, design figures), against 120,030 for a CP-OFDM slot of 273 RBs. The second layer adds 38,479 cycles, about one point per cycle, but the first adds about 56,000. The other 17,000 are close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles), which is a reading of the figures and has not been measured.
 - Adaptive mode with every step promoted is to run no slower than exact mode. It takes 0.6% longer on the full carrier (``make perf``) and 3.9% longer on 24 RBs (``top_promotion_rate``, listed above).
 - The full-size design misses 3,125 ps by 31 ps at the slow corner by the synthesis estimate (``make synth``), in the initializer of the step engine. The section below gives the netlist figures per unit.
 - Layout (``make pnr``) has not been run on any unit, and hold is not timed at synthesis. Equivalence of routed netlists and the synthesized-netlist simulation from X are therefore not run either.
