@@ -60,11 +60,12 @@
   endfunction
 
   // SCRATCH FENCE MONITOR
-  // Scratch write bursts are counted per job from AW to B. A scratch read on the sample port must
+  // Scratch write bursts are followed per job from AW to B. A scratch read on the sample port must
   // find none of its job's bursts open and every scratch byte of the job written. The first and
-  // last scratch reads and the first channel tile read of each job are kept for the tests.
+  // last scratch reads and the channel tile reads of each job are kept for the tests. A reset
+  // clears the records, because the registry starts again after it.
   int              fence_aw_job[16];
-  int unsigned     fence_open[int];
+  longint unsigned fence_aw_cycle[16];
   longint unsigned fence_last_b[int];
   longint unsigned scratch_first_read[int];
   longint unsigned scratch_last_read[int];
@@ -100,6 +101,16 @@
     return total;
   endfunction
 
+  // A burst whose address is older than TIMEOUT counts as answered, because the fence ends a wait
+  // that times out. The block times a response from its last data beat, so this is the looser
+  // reading.
+  function automatic int unsigned fence_open(input int index);
+    int unsigned count = 0;
+    foreach (fence_aw_job[id])
+      if (fence_aw_job[id] == index && cycle - fence_aw_cycle[id] < longint'(axi_timeout)) count++;
+    return count;
+  endfunction
+
   function automatic void fence_error(input string text);
     fence_errors++;
     fail(text);
@@ -108,17 +119,21 @@
   always @(posedge clk)
     if (!rst_n) begin
       foreach (fence_aw_job[i]) fence_aw_job[i] = -1;
-      fence_open.delete();
+      fence_last_b.delete();
+      scratch_first_read.delete();
+      scratch_last_read.delete();
+      scratch_reads.delete();
+      tile_first_read.delete();
+      tile_reads.delete();
     end else begin
       if (wr_awvalid && wr_awready) begin
         automatic addr_t lo = {wr_awaddr[39:6], 6'd0};
         automatic int i = scratch_job_of(lo, lo + addr_t'(64 * (int'(wr_awlen) + 1)) - 1);
         fence_aw_job[wr_awid] = i;
-        if (i >= 0) fence_open[i] = (fence_open.exists(i) ? fence_open[i] : 0) + 1;
+        fence_aw_cycle[wr_awid] = cycle;
       end
       if (wr_bvalid && wr_bready && fence_aw_job[wr_bid] >= 0) begin
         automatic int i = fence_aw_job[wr_bid];
-        fence_open[i]--;
         fence_last_b[i] = cycle;
         fence_aw_job[wr_bid] = -1;
       end
@@ -134,9 +149,9 @@
               fence_error($sformatf("job %0h: scratch read at %h with %0d of %0d scratch bytes written",
                                     jobs[i].job_id, smp_araddr, written, owned));
           end
-          if (fence_open.exists(i) && fence_open[i] != 0)
+          if (fence_open(i) != 0)
             fence_error($sformatf("job %0h: scratch read at %h with %0d scratch write bursts unanswered",
-                                  jobs[i].job_id, smp_araddr, fence_open[i]));
+                                  jobs[i].job_id, smp_araddr, fence_open(i)));
           scratch_last_read[i] = cycle;
           scratch_reads[i]++;
         end
@@ -315,6 +330,62 @@
     clear_errors();
   endtask
 
+  // A scratch read withheld past TIMEOUT aborts the job. The late response comes before the phase
+  // ends, so that its ID is free again.
+  task automatic scratch_read_timeout_phase();
+    kt_tb_job j = new_dfts_job(32, 4, 8, 16'b0100);
+    addr_t at = scratch_byte(j, 2, 3);
+    int unsigned wait_cycles = 3000;
+    longint unsigned open_at;
+    reg_write(RegTimeout, wait_cycles);
+    timeout = wait_cycles;
+    open_at = u_mem.cycle + 60_000;
+    $display("[tb] scratch read at %h withheld past TIMEOUT %0d", at, wait_cycles);
+    u_mem.withhold(at, at, open_at);
+    kt_model_err_add(64'(at), 64'(at), 0, 3);
+    j.extra_cycles = wait_cycles;
+    submit(j);
+    submit(new_dfts_job(16, 2, 4, 16'b01));
+    submit(healthy_job());
+    doorbell();
+    arm_watchdog(80_000);
+    close_batch();
+    expect_eq("model code of a scratch read timeout", j.code, CodeAborted);
+    while (u_mem.cycle < open_at + 2000) @(posedge clk);
+    clear_errors();
+    reg_write(RegTimeout, 65536);
+    timeout = 65536;
+  endtask
+
+  // A scratch write response held past TIMEOUT: the fence counts it as answered, the pass runs,
+  // and the job ends with WRITE_ERROR detail 3.
+  task automatic scratch_b_timeout_phase();
+    kt_tb_job j = new_dfts_job(32, 4, 8, 16'b1000);
+    addr_t at = {scratch_byte(j, 3, 4)[39:6], 6'd0};
+    int unsigned wait_cycles = 2000;
+    longint unsigned start;
+    reg_write(RegTimeout, wait_cycles);
+    timeout = wait_cycles;
+    $display("[tb] scratch write response at %h held past TIMEOUT %0d", at, wait_cycles);
+    u_mem.withhold_write(2, at, at + 63, 0);
+    kt_model_err_add(64'(at), 64'(at + 63), 1, 3);
+    j.extra_cycles = 4 * wait_cycles;
+    submit(j);
+    submit(new_dfts_job(16, 2, 4, 16'b10));
+    submit(healthy_job());
+    doorbell();
+    arm_watchdog(8 * wait_cycles);
+    start = cycle;
+    while (u_mem.write_hold_age(2) < 2 * wait_cycles && cycle - start < 400_000) @(posedge clk);
+    if (u_mem.write_hold_age(2) < 2 * wait_cycles) fail("scratch response hold never engaged");
+    u_mem.release_writes(2, u_mem.cycle);
+    close_batch();
+    expect_eq("model code of a scratch write timeout", j.code, CodeWriteError);
+    clear_errors();
+    reg_write(RegTimeout, 65536);
+    timeout = 65536;
+  endtask
+
   task automatic test_dfts_errors();
     set_memory(50, 50, 5, 1);
     configure(40'h00_0062_0000, 8, 65536);
@@ -322,7 +393,55 @@
     scratch_read_error_phase(1);
     scratch_read_error_phase(2);
     scratch_write_error_phase();
+    scratch_read_timeout_phase();
+    scratch_b_timeout_phase();
     dfts_tile_error_phase();
+    dfts_report();
+  endtask
+
+  // RESET DURING A PASS
+  // The block is reset a little after the first scratch read of a job, then a DFT-s-OFDM job and
+  // a CP-OFDM job run exact. Bytes of the killed jobs must stay inside their own buffers.
+  task automatic test_dfts_reset();
+    longint unsigned start;
+    set_memory(50, 50, 10, 1);
+    configure(40'h00_006E_0000, 8, 65536);
+    if (!dfts_built()) return;
+    submit(new_dfts_job(32, 4, 16, 16'b0110));
+    submit(new_dfts_job(16, 2, 4, 16'b01));
+    doorbell();
+    arm_watchdog(0);
+    start = cycle;
+    while (!scratch_first_read.exists(0) && cycle - start < 300_000) @(posedge clk);
+    if (!scratch_first_read.exists(0)) begin
+      fail("no scratch read to reset in");
+      return;
+    end
+    u_clkrst.wait_cycles($urandom_range(50, 600));
+    foreach (jobs[i]) if (!jobs[i].checked) jobs[i].killed = 1;
+    $display("[tb] reset during the transform pass of job %0h at cycle %0d", jobs[0].job_id, cycle);
+    u_clkrst.reset(4);
+
+    // first access after reset, then fresh memory, model and registry
+    reg_expect(RegStat, 0);
+    reg_expect(RegConsIdx, 0);
+    if (irq !== 1'b0) fail("irq high after reset");
+    void'(stray_sweep());
+    kt_model_reset();
+    u_mem.clear();
+    clear_errors();
+    registry_clear();
+    log_queue.delete();
+    jobs_done = 0;
+    jobs_failed = 0;
+    irq_expect = 0;
+
+    configure(40'h00_0070_0000, 8, 65536);
+    submit(new_dfts_job(32, 4, 8, 16'b1010));
+    submit(healthy_job());
+    doorbell();
+    arm_watchdog(0);
+    close_batch();
     dfts_report();
   endtask
 
@@ -509,6 +628,7 @@
       "top_dfts_deadlock": test_dfts_deadlock();
       "top_dfts_fence": test_dfts_fence();
       "top_dfts_backup": test_dfts_backup();
+      "top_dfts_reset": test_dfts_reset();
       "top_min_unsupported": test_min_unsupported();
       default: found = 0;
     endcase
