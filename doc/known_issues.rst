@@ -128,9 +128,9 @@ Weaknesses
 - The IDFT error bound is held against ``numpy.fft`` on 96 transforms of one seed (``make test-idft``) and against a direct double-precision transform on seven kinds of input at every length (``make test-model_selftest``). The IDFT has no formal proof.
 - The inputs that ``idft_cases.py`` draws cannot tell a padding stage with g = 0 from one with g = 1, because the two differ only when the stage before leaves no headroom. Of the concentrated and saturating transforms that the C++ model adds to ``make test-idft``, one (M = 900) tells them apart.
 - The scratch read error of ``top_dfts_errors`` accepts as the reported address any burst start from the start of the failing row, rounded down to a 128-byte beat, up to the failing byte within its 4 KB page, because the specification does not fix how a row read is split into bursts.
-- No test withholds a scratch read past ``TIMEOUT``, holds a scratch write response past ``TIMEOUT`` (which the fence counts as answered), or resets the block during a transform pass.
+- The scratch fence monitor counts a scratch write burst as answered once its address is ``TIMEOUT`` cycles old, while the block times the response from the burst's last data beat. A scratch read issued in between is not reported.
 - After a scratch write error the scratch bytes of the failed burst's 4 KB page are not known, so the model claims no LLR of a row that reads that page. ``top_dfts_errors`` checks that every such LLR is written exactly once, not its value.
-- The scratch fence monitor keys its records by the testbench's job registry and is not cleared by a reset, so its figures serve tests without a reset.
+- A reset is tested at one point of the transform pass (``top_dfts_reset``, a few hundred cycles after the first scratch read). Resets while the fence waits or while the last transform LLRs are written are not tested.
 - ``top_dfts`` draws up to 8 layers and 16 RBs per job at its default plusargs, beside one 270-RB job. Sixteen layers run only with ``+max_layers=16``.
 - ``top_dfts_faded`` compares with the float model only LLRs below 120 in magnitude. Saturated LLRs are held bit-exact against the C++ model only.
 - The precoder export drops the lines of an aborted job at its output, but still computes the job's RBs. It pairs the channel and the inverse of an RB by arrival order, so a unit upstream that drops one half of an aborted job's RB and not the other would pair the wrong halves (the checker's ``a_same_subcarrier`` fires). The wiring must deliver both halves of every RB or neither, or the unit must match them by tag and subcarrier.
