@@ -14,6 +14,7 @@ Failing tests
 - Test ``top_dfts_fence`` fails: the transform pass is not built, so ``CAPS`` bit 0 reads 0 and the test stops at that check.
 - Test ``top_dfts_backup`` fails: the transform pass is not built, so ``CAPS`` bit 0 reads 0 and the test stops at that check.
 - Test ``top_dfts_faded`` fails: the transform pass is not built, so ``CAPS`` bit 0 reads 0 and the test stops at that check.
+- Test ``top_dfts_reset`` fails: the transform pass is not built, so ``CAPS`` bit 0 reads 0 and the test stops at that check.
 
 Missing features
 ----------------
