@@ -8,8 +8,6 @@ Failing tests
 
 - Test ``model_idft_saturation`` fails: the IDFT misses the error bound of ``doc/arithmetic.rst`` on full-scale inputs whose corners add up in phase at one output. That output saturates at about 1.27 x 32,767 sqrt(M), every buffer then rounds at a step set by this peak, and the error of the other outputs reaches up to 2.2 times the RMS limit and 2.5 times the peak limit at 23 of the 53 lengths. The design gives the same outputs as the C++ model on such inputs (``make test-idft``), so the bound as written does not hold for every input, and the specification has yet to restrict it or change the stages.
 - Test ``top_promotion_rate`` fails: a 24-RB job at 64 antennas and 8 layers with every step promoted takes 12,762 cycles against 12,284 in exact mode (3.9% more), and the test allows 1% more. A promoted subcarrier needs 34 window words at 8 layers (14 for the feed, 10 each for the step and the Cholesky request) against 24 in exact mode, and the step engine adds about 90 cycles ahead of every promoted Cholesky request. On the full carrier full promotion costs 0.6% (``make perf``: 122,262 cycles against 121,525 in exact mode), so the loss is at the start and end of a short job.
-- Test ``top_errors`` fails until the precoder tests are merged: the export is now built in the default build, so its ``UNSUPPORTED`` case runs, while this test still gives that job no block buffer and the model still marks every export descriptor ``UNSUPPORTED``. The job's blocks land outside every output buffer.
-- Test ``top_regs_fields`` fails until the tests follow the build: it expects ``CAPS`` bits 3:0 to read ``0xC``, and the default build now sets bit 1.
 
 Missing features
 ----------------
@@ -18,7 +16,7 @@ Missing features
 Targets not met or not measured
 -------------------------------
 
-- DFT-s-OFDM jobs are design figures to be measured and reported. ``make perf`` has not been run with the transform pass in the design.
+- A 270-RB adaptive job at 64 antennas and 8 layers takes 175,920 cycles with one DFT-s-OFDM layer and 214,399 with two (``make perf``, design figures), against 120,030 for a CP-OFDM slot of 273 RBs. The second layer adds 38,479 cycles, about one point per cycle, but the first adds about 56,000. The other 17,000 are close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles), which is a reading of the figures and has not been measured.
 - Adaptive mode with every step promoted is to run no slower than exact mode. It takes 0.6% longer on the full carrier (``make perf``) and 3.9% longer on 24 RBs (``top_promotion_rate``, listed above).
 - The full-size design misses 3,125 ps by 31 ps at the slow corner by the synthesis estimate (``make synth``), in the initializer of the step engine. The section below gives the netlist figures per unit.
 - Layout (``make pnr``) has not been run on any unit, and hold is not timed at synthesis. Equivalence of routed netlists and the synthesized-netlist simulation from X are therefore not run either.
@@ -128,6 +126,13 @@ Weaknesses
 - The channel tap buffers 256 beats of 1,044 bits (about 267 kbit in a two-port RAM, not counted in the architecture's RAM table). It keeps all 16 layers of a beat, so at 8 layers half of every word is zero.
 - The taps decide on the link's beat in the cycle it is offered (context lookup by tag, the test for subcarrier 12 r + 6 and the abort bit), and the ready of the ingress and scheduler links now passes through them. These paths have not been synthesized or timed.
 - Of the channel tap's two drop rules, only the drop of an aborted job's channel with no inverse waiting has been seen in a run, of ``top_errors`` with the export bit set on every job, which is not a committed test. The drop of a channel while the key of a later inverse waits (cover point ``c_drop_behind_inverse``) needs an abort that falls while the precoder still waits for the channel of an earlier RB of the job, and it was not seen in that run.
+- The scratch read error of ``top_dfts_errors`` accepts as the reported address any burst start from the start of the failing row, rounded down to a 128-byte beat, up to the failing byte within its 4 KB page, because the specification does not fix how a row read is split into bursts.
+- The scratch fence monitor counts a scratch write burst as answered once its address is ``TIMEOUT`` cycles old, while the block times the response from the burst's last data beat. A scratch read issued in between is not reported.
+- After a scratch write error the scratch bytes of the failed burst's 4 KB page are not known, so the model claims no LLR of a row that reads that page. ``top_dfts_errors`` checks that every such LLR is written exactly once, not its value.
+- A reset is tested at one point of the transform pass (``top_dfts_reset``, a few hundred cycles after the first scratch read). Resets while the fence waits or while the last transform LLRs are written are not tested.
+- ``top_dfts`` draws up to 8 layers and 16 RBs per job at its default plusargs, beside one 270-RB job. Sixteen layers run only with ``+max_layers=16``.
+- ``top_dfts_faded`` compares with the float model only LLRs below 120 in magnitude. Saturated LLRs are held bit-exact against the C++ model only.
+- The precoder export drops the lines of an aborted job at its output, but still computes the job's RBs. It pairs the channel and the inverse of an RB by arrival order, so a unit upstream that drops one half of an aborted job's RB and not the other would pair the wrong halves (the checker's ``a_same_subcarrier`` fires). The wiring must deliver both halves of every RB or neither, or the unit must match them by tag and subcarrier.
 - The precoder's shared exponent comes from the bound ``(A^-1)_ii`` on every column, not from the largest weight, so a column spread evenly over 64 antennas uses about 12 of the 16 bits. One exponent per RB also leaves the strong layers' columns with fewer bits than the weak layer's at a large power spread.
 - The precoder's error bound is a first-order bound and is claimed only where ``kappa^1.5 U 2^-14.5 <= 1/8``. Of the 90 drawn blocks of ``make test-precoder``, 9 (square 16-antenna channels and identical users) are outside that range and are held bit-exact only.
 - The precoder test takes X as the correctly rounded inverse of A' in most RBs. Only 12 RBs take the Cholesky engine's inverse (from the C++ model), and for those the error is measured (at most 0.30 of the bound on 9 of them) but no bound is stated.

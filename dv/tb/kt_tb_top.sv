@@ -398,6 +398,13 @@ module kt_tb_top #(
       end
       if (j.writes_once()) check_once(j.fault_addr, j.fault_addr + addr_t'(48 * j.rbs),
                                       {name, " fault map"});
+      for (int unsigned l = 0; l < j.layers; l++)
+        if (j.dfts[l]) begin
+          addr_t lo = j.scratch_row(l);
+          string what = $sformatf("%s scratch layer %0d", name, l);
+          void'(compare_lines(lo, lo + addr_t'(j.scratch_bytes()), what));
+          if (j.writes_once()) check_once(lo, lo + addr_t'(j.scratch_bytes()), what);
+        end
     end
     if (j.code == CodeOk) begin
       longint unsigned want = 12 * longint'(j.subcarriers()) * j.layers;
@@ -409,7 +416,8 @@ module kt_tb_top #(
     if (j.has_status()) begin
       longint unsigned start = j.arrival;
       longint unsigned bound = cycle_bound(j.antennas, j.layers, j.moves_data() ? j.subcarriers() : 0,
-                                           lanes, read_latency, write_latency) + j.extra_cycles;
+                                           lanes, read_latency, write_latency,
+                                           j.moves_data() ? $countones(j.dfts) : 0) + j.extra_cycles;
       for (int i = index - 1; i >= 0; i--)
         if (jobs[i].finish != 0) begin
           if (jobs[i].finish > start) start = jobs[i].finish;
@@ -587,12 +595,13 @@ module kt_tb_top #(
     foreach (jobs[i])
       if (!jobs[i].checked)
         total += cycle_bound(jobs[i].antennas, jobs[i].layers, jobs[i].subcarriers(), lanes > 0 ? lanes : 1,
-                             read_latency, write_latency) + jobs[i].extra_cycles;
+                             read_latency, write_latency, $countones(jobs[i].dfts)) + jobs[i].extra_cycles;
     u_clkrst.set_watchdog(total);
   endtask
 
 `include "kt_tb_tests.svh"
 `include "kt_tb_tests_jobpath.svh"
+`include "kt_tb_tests_dfts.svh"
 
   // MAIN
   initial begin
