@@ -128,6 +128,7 @@ struct subcarrier_t {
   int32_t exp_h, exp_y, clip_channel, clip_sample, zero_column, mf_exp;
   int32_t layer_exp[16], noise[16], noise_shift[16];
   std::vector<int32_t> a, mf;
+  std::vector<int32_t> hs;  // shifted channel, kept for the precoder at subcarrier 6 of an RB
 };
 
 // x* of one subcarrier: A' (Hermitian from its upper triangle, Q1.17) solved against Y by
@@ -288,6 +289,7 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
   uint32_t waveform = d.word[8] & 0xFFFF;
   uint64_t smp_addr = d.addr(0x28), chn_addr = d.addr(0x38), llr_addr = d.addr(0x48), fault_addr = d.addr(0x58);
   uint64_t status_addr = d.addr(0x60) & ~uint64_t(63);
+  uint64_t precoder_addr = d.addr(0x78) & ~uint64_t(63);
   uint32_t smp_stride = d.word[0x30 / 4], chn_stride = d.word[0x40 / 4], llr_stride = d.word[0x50 / 4];
   int b = antenna_code <= 2 ? 16 << antenna_code : 0;
   res.job_id = d.word[1];
@@ -322,7 +324,8 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
   if (detail) {
     res.code = KT_MODEL_BAD_DESCRIPTOR;
     res.detail = detail;
-  } else if ((mode == 1 && !(s.caps & 4)) || (mode == 2 && !(s.caps & 8)) || precoder || (waveform & used_layers)) {
+  } else if ((mode == 1 && !(s.caps & 4)) || (mode == 2 && !(s.caps & 8)) || (precoder && !(s.caps & 2)) ||
+             (waveform & used_layers)) {
     res.code = KT_MODEL_UNSUPPORTED;
   }
   res.detail_known = 1;
@@ -396,6 +399,7 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
                        &sc.zero_column, hs.data(), ys.data());
       kt_model_gram(b, u, hs.data(), ys.data(), sc.exp_h, sc.zero_column, int32_t(noise_mant), noise_exp,
                     sc.a.data(), sc.mf.data(), sc.layer_exp, sc.noise, sc.noise_shift, &sc.mf_exp);
+      if (precoder && k % 12 == 6) sc.hs = hs;
     }
 
     // inverses: base points and every exact-mode subcarrier by Cholesky, the rest by a step
@@ -439,6 +443,19 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
                           sc.noise_shift, sc.mf_exp, sc.exp_h, sc.exp_y, mods, int32_t(llr_scale), eq.data(), mu16,
                           gain, gain_exp, rho, scale, shift);
 
+        // precoder block from the inverse this subcarrier was equalized with
+        if (precoder && k % 12 == 6) {
+          std::vector<int32_t> weights(KT_MODEL_W_WORDS);
+          std::vector<uint32_t> words(KT_MODEL_PRECODER_MAX_WORDS);
+          int32_t weight_exp;
+          uint32_t header = kt_model_precoder(b, u, sc.hs.data(), sc.exp_h, sc.layer_exp, sc.zero_column,
+                                              sc.clip_channel, x.data(), inv_exp, loaded, failed, weights.data(),
+                                              &weight_exp, nullptr);
+          int32_t count = kt_model_precoder_block(b, u, header, weights.data(), words.data());
+          uint64_t at = kt_model_precoder_addr(precoder_addr, b, u, k / 12);
+          for (int32_t n = 0; n < count; n++) s.expect.claim_word(at + 4 * uint64_t(n), words[n]);
+        }
+
         // LLRs
         for (int t = 0; t < 12; t++)
           for (int l = 0; l < u; l++) {
@@ -481,6 +498,9 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
       for (uint64_t line = start & ~uint64_t(63); line < start + bytes; line += 64) job.owned_lines.insert(line & kAddrMask);
     }
     for (uint64_t line = fault_addr; line < fault_addr + 48 * uint64_t(rbs); line += 64) job.owned_lines.insert(line & kAddrMask);
+    if (precoder)
+      for (uint64_t n = 0; n < (64 + 4 * uint64_t(b) * u) * rbs; n += 64)
+        job.owned_lines.insert((precoder_addr + n) & kAddrMask);
     for (uint64_t line : job.owned_lines)
       for (const err_range_t &range : s.errors)
         if (range.is_write && !(line + 63 < range.lo || range.hi < line)) {
@@ -507,6 +527,8 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
       for (uint64_t n = 0; n < 144 * uint64_t(rbs) * qm_of(code); n++) s.expect.touch(start + n);
     }
     for (uint64_t n = 0; n < 48 * uint64_t(rbs); n++) s.expect.touch(fault_addr + n);
+    if (precoder)
+      for (uint64_t n = 0; n < (64 + 4 * uint64_t(b) * u) * rbs; n++) s.expect.touch(precoder_addr + n);
   }
 
   // status record
