@@ -326,7 +326,7 @@
   task automatic expect_reset_values();
     reg_expect(RegId, 32'h4B54_4D44);
     reg_expect(RegVersion, 32'h0001_0000);
-    reg_expect(RegCaps, 32'h0, 32'h3);  // no IDFT and no precoder in this build
+    reg_expect(RegCaps, {30'd0, KT_HAS_PRECODER, KT_HAS_IDFT}, 32'h3);
     reg_expect(RegCaps, {16'd256, 16'd0}, 32'hffff_0000);
     reg_expect(RegCaps, 32'h0, 32'h0000_fff0);
     reg_expect(RegCtrl, 0);

@@ -310,8 +310,9 @@
     reg_read(RegCaps, caps);
     lanes = caps[31:16];
 
-    // adaptive and approximate modes built in both builds, the IDFT and the precoder export not yet
-    expect_eq("CAPS bits 3:0", caps[3:0], 4'b1100);
+    // adaptive and approximate modes built in both builds, the IDFT and the precoder export as
+    // the build parameters say
+    expect_eq("CAPS bits 3:0", caps[3:0], {2'b11, KT_HAS_PRECODER, KT_HAS_IDFT});
 
     // RING_SIZE outside 2 to 4096 is refused
     reg_write(RegRingSize, 8);
