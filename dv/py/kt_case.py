@@ -36,6 +36,7 @@ JOB_DEFAULTS = {
     "initializer": 0,
     "alpha": 1.0,
     "llr_scale": 1.0,
+    "precoder": False,
 }
 
 
@@ -253,10 +254,17 @@ def place_job(image, allocator, job, built, index):
         scratch_size = width * symbols * layers * kt_layout.SAMPLE_BYTES
         scratch_address = allocator.take(scratch_size)
 
+    precoder_address = 0
+    if job["precoder"]:
+        precoder_size = job["rbs"] * kt_layout.precoder_block_bytes(job["antennas"], layers)
+        precoder_address = allocator.take(precoder_size)
+        image.write(precoder_address, bytes([OUTPUT_FILL]) * precoder_size)
+        regions.append((precoder_address, precoder_size, f"job{index}_precoder"))
+
     fields = dict(job)
     fields.update({
         "job_id": index,
-        "precoder": False,
+        "precoder": bool(job["precoder"]),
         "modulations": built["modulations"],
         "waveforms": built["waveforms"],
         "n0_mantissa": built["n0_code"][0],
@@ -270,6 +278,7 @@ def place_job(image, allocator, job, built, index):
         "fault_address": fault_address,
         "status_address": status_address,
         "scratch_address": scratch_address,
+        "precoder_address": precoder_address,
     })
     return kt_layout.descriptor(fields), regions
 

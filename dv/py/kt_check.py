@@ -8,12 +8,13 @@ import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
 
+import kt_channels  # noqa: E402
 import kt_float  # noqa: E402
 import kt_layout  # noqa: E402
 
 DEFAULT_TARGET_DB = -40.0
 DEFAULT_CHECKS = ("symbols", "flags", "status")
-MEMORY_CHECKS = ("llr_sign", "flags", "status", "robustness")
+MEMORY_CHECKS = ("llr_sign", "flags", "status", "robustness", "precoder")
 SYMBOL_CHECKS = ("symbols", "report")
 
 
@@ -228,6 +229,85 @@ def check_robustness(job_index, memory, reference, regions):
     return ok
 
 
+# Every user's leak from the other streams, against its own stream, on the downlink H^T W
+SUPPRESSION_DB = -20.0
+
+
+def check_precoder(job_index, memory, reference, regions, job):
+    """The exported weights, applied to the downlink channel H^T of subcarrier 6 of every RB,
+    deliver each user's own stream with the others at least 20 dB below it. Header flags must
+    agree with the fault entry and the input, and the weights of a zero column or a FAILED RB
+    must be zero. The error against the double-precision conj(H A^-1) is printed."""
+    prefix = f"job{job_index}_"
+    antennas, layers, rbs = job["antennas"], job["layers"], job["rbs"]
+    address, length = regions[f"job{job_index}_precoder"]
+    headers, weights, padding = kt_layout.unpack_precoder(memory.read(address, length), antennas, layers, rbs)
+    fault_address, fault_length = regions[f"job{job_index}_fault"]
+    entries = kt_layout.unpack_fault_map(memory.read(fault_address, fault_length),
+                                         fault_length // kt_layout.FAULT_ENTRY_BYTES).astype(np.int64)
+    channel = reference[prefix + "channel_int"].astype(complex)
+    picked = channel[kt_float.PRECODER_SUBCARRIER::kt_channels.SUBCARRIERS_PER_RB]
+    float_weights, _ = kt_float.precoder(channel, float(reference[prefix + "n0"]))
+    subcarriers = np.arange(rbs) * kt_channels.SUBCARRIERS_PER_RB + kt_float.PRECODER_SUBCARRIER
+    loaded_bit, failed_bit = 1 << kt_layout.FAULT_REASONS["loaded"], 1 << kt_layout.FAULT_REASONS["failed"]
+    problems = []
+    worst_leak = worst_plain = worst_error = -np.inf
+    best_plain = np.inf
+    measured = 0
+
+    for r, k in enumerate(subcarriers):
+        header = int(headers[r])
+        zero = header >> 16
+        want_zero = int(sum(1 << int(u) for u in np.nonzero(reference[prefix + "zero_column"][k])[0]))
+        loaded, failed, clipped = bool(header >> 8 & 1), bool(header >> 9 & 1), bool(header >> 10 & 1)
+        if any(padding[r]) or header & 0xF800:
+            problems.append(f"RB {r}: reserved header bits or header line bytes not zero ({header:#010x})")
+        if zero != want_zero:
+            problems.append(f"RB {r}: ZERO_COLUMNS {zero:#06x}, expected {want_zero:#06x}")
+        if clipped != bool(reference[prefix + "clip_channel"][k]):
+            problems.append(f"RB {r}: CLIP_CHANNEL {int(clipped)} against the input")
+        if loaded != bool(entries[k] & loaded_bit) or failed != bool(entries[k] & failed_bit):
+            problems.append(f"RB {r}: LOADED {int(loaded)} FAILED {int(failed)}, fault entry {int(entries[k]):#010x}")
+        valid = [u for u in range(layers) if not zero >> u & 1]
+        if failed:
+            valid = []
+            if header & 0xFF or np.any(weights[r]):
+                problems.append(f"RB {r}: FAILED block with EW {header & 0xFF} or a non-zero weight")
+        dead = [u for u in range(layers) if u not in valid]
+        if dead and np.any(weights[r][:, dead]):
+            problems.append(f"RB {r}: non-zero weights of layers {dead} without a valid column")
+        if loaded or failed or clipped or len(valid) < 2:
+            continue
+
+        block, downlink_channel = weights[r:r + 1][:, :, valid], picked[r:r + 1][:, :, valid]
+        own, leak = (v[0] for v in kt_float.stream_power_db(kt_float.downlink(block, downlink_channel)))
+        plain_own, plain_leak = (v[0] for v in kt_float.stream_power_db(kt_float.downlink(np.conj(block),
+                                                                                          downlink_channel)))
+        worst_leak = max(worst_leak, float(np.max(leak - own)))
+        worst_plain = max(worst_plain, float(np.max(plain_leak - plain_own)))
+        best_plain = min(best_plain, float(np.min(plain_leak - plain_own)))
+        reference_block = float_weights[r][:, valid]
+        error = np.sum(np.abs(weights[r][:, valid] - reference_block) ** 2) / np.sum(np.abs(reference_block) ** 2)
+        worst_error = max(worst_error, 10 * np.log10(max(error, 1e-30)))
+        measured += 1
+        if np.max(leak - own) > SUPPRESSION_DB:
+            user = int(np.argmax(leak - own))
+            problems.append(f"RB {r}: user {valid[user]} leak {leak[user] - own[user]:.1f} dB against its own stream")
+
+    if measured == 0:
+        problems.append("no RB without flags and with two valid layers, so nothing was measured")
+    elif worst_plain <= SUPPRESSION_DB:
+        problems.append(f"the weights without the conjugate leak at most {worst_plain:.1f} dB, so the check "
+                        "cannot tell them apart")
+    print(f"  job {job_index}: precoder, {measured} of {rbs} RBs measured, worst leak {worst_leak:.1f} dB "
+          f"(limit {SUPPRESSION_DB:.0f} dB), without the conjugate {best_plain:.1f} to {worst_plain:.1f} dB, "
+          f"error against double precision {worst_error:.1f} dB, {len(problems)} problems "
+          f"{'PASS' if not problems else 'FAIL'}")
+    for line in problems[:16]:
+        print(f"    {line}")
+    return not problems
+
+
 def report_symbols(job_index, measured, reference, job):
     """Mean error against the double-precision MMSE, printed without a target."""
     expected = reference[f"job{job_index}_equalized"]
@@ -280,6 +360,8 @@ def run(case_dir, symbol_dump=None, memory_dump=None):
                 ok &= check_status(index, memory, reference, regions)
             elif name == "robustness":
                 ok &= check_robustness(index, memory, reference, regions)
+            elif name == "precoder":
+                ok &= check_precoder(index, memory, reference, regions, job)
             elif name == "report":
                 ok &= report_symbols(index, measured[index], reference, job)
             else:

@@ -150,6 +150,34 @@ def unpack_fault_map(data, width):
     return np.frombuffer(data, dtype="<u4")[:width]
 
 
+# PRECODER BLOCKS
+
+PRECODER_HEADER_BYTES = 64
+
+
+def precoder_block_bytes(antennas, layers):
+    return PRECODER_HEADER_BYTES + SAMPLE_BYTES * antennas * layers
+
+
+def unpack_precoder(data, antennas, layers, rbs):
+    """Precoder blocks of a job to the RB headers (N,), the exported weights as (I + jQ) 2^EW of
+    shape (N, B, U), and the 60 bytes after each header word, which must be zero."""
+    block = precoder_block_bytes(antennas, layers)
+    if len(data) != rbs * block:
+        raise ValueError(f"{len(data)} precoder bytes for {rbs} blocks of {block}")
+    headers = np.zeros(rbs, dtype=np.int64)
+    weights = np.zeros((rbs, antennas, layers), dtype=complex)
+    padding = []
+    for r in range(rbs):
+        raw = data[r * block:(r + 1) * block]
+        headers[r] = int.from_bytes(raw[0:4], "little")
+        exponent = int(np.int8(headers[r] & 0xFF))
+        pairs = np.frombuffer(raw[PRECODER_HEADER_BYTES:], dtype="<i2").reshape(antennas, layers, 2)
+        weights[r] = (pairs[..., 0] + 1j * pairs[..., 1].astype(float)) * 2.0 ** exponent
+        padding.append(bytes(raw[4:PRECODER_HEADER_BYTES]))
+    return headers, weights, padding
+
+
 def encode_n0(value):
     """N0/Es to the NOISE word fields, value = mantissa * 2^exponent with a 16-bit mantissa."""
     if value < 0:
