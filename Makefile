@@ -36,6 +36,7 @@ include $(wildcard dv/model/tests.mk)
 include $(wildcard dv/tb/tests.mk)
 include $(wildcard dv/tests/tests.mk)
 include $(wildcard dv/tests/jobpath.mk)
+include $(wildcard dv/tests/prec.mk)
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 

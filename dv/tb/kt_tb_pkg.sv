@@ -45,6 +45,7 @@ package kt_tb_pkg;
   localparam int KindLlr = 0;
   localparam int KindFault = 1;
   localparam int KindStatus = 2;
+  localparam int KindPrecoder = 3;
 
   // Input and output buffers are taken in address order with random gaps, so every job has its
   // own bytes and runs start at varied offsets from 4 KB boundaries.
@@ -75,6 +76,8 @@ package kt_tb_pkg;
     longint unsigned llr_stride;
     addr_t fault_addr;
     addr_t status_addr;  // bits 5:0 cleared
+    bit precoder;  // export bit of CFG
+    addr_t precoder_addr;  // bits 5:0 cleared
 
     // model prediction
     int handle = -1;
@@ -125,12 +128,18 @@ package kt_tb_pkg;
       return 144 * longint'(rbs) * qm[layer];
     endfunction
 
+    function longint unsigned precoder_bytes();
+      return (64 + 4 * longint'(antennas) * layers) * rbs;
+    endfunction
+
     // Region kind of a byte, or -1 when the job does not own it.
     function int region_of(addr_t a);
       if (has_status() && a >= status_addr && a < status_addr + 128) return KindStatus;
       if (killed && a >= status_addr && a < status_addr + 128) return KindStatus;
       if (!moves_data()) return -1;
       if (a >= fault_addr && a < fault_addr + 48 * rbs) return KindFault;
+      if (precoder && a >= precoder_addr && a < precoder_addr + addr_t'(precoder_bytes()))
+        return KindPrecoder;
       for (int unsigned l = 0; l < layers; l++)
         if (a >= llr_addr + addr_t'(l * llr_stride) && a < llr_addr + addr_t'(l * llr_stride) +
             addr_t'(llr_bytes(l)))
@@ -287,6 +296,8 @@ package kt_tb_pkg;
       llr_stride = word['h50/4];
       fault_addr = get_addr('h58);
       status_addr = {get_addr('h60)[39:6], 6'd0};
+      precoder = word[0][17];
+      precoder_addr = {get_addr('h78)[39:6], 6'd0};
     endfunction
 
     // Mode fields of a built job. tau is Q0.16 and alpha Q2.14 as coded in the descriptor.
@@ -316,6 +327,7 @@ package kt_tb_pkg;
 
       job_id = id;
       mode = 0;
+      precoder = 0;
       antennas = b_count;
       layers = u_count;
       rbs = rb_count;

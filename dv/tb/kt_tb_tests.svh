@@ -702,6 +702,7 @@
     $display("[tb] perf: target 1: %0d cycles per slot, target 150000 %s", per_slot,
              per_slot <= 150_000 ? "met" : "missed");
     if (per_slot > 150_000) fail($sformatf("adaptive full slot takes %0d cycles", per_slot));
+    if (precoder_built()) perf_precoder(per_slot);
   endtask
 
   task automatic run_test(input string name);
@@ -718,6 +719,7 @@
       "perf": test_perf();
       default: begin
         run_jobpath_test(name, found);
+        if (!found) run_prec_test(name, found);
         if (!found) $fatal(1, "[tb] unknown test %s", name);
       end
     endcase

@@ -398,6 +398,11 @@ module kt_tb_top #(
       end
       if (j.writes_once()) check_once(j.fault_addr, j.fault_addr + addr_t'(48 * j.rbs),
                                       {name, " fault map"});
+      if (j.precoder) begin
+        addr_t hi = j.precoder_addr + addr_t'(j.precoder_bytes());
+        void'(compare_lines(j.precoder_addr, hi, {name, " precoder"}));
+        if (j.writes_once()) check_once(j.precoder_addr, hi, {name, " precoder"});
+      end
     end
     if (j.code == CodeOk) begin
       longint unsigned want = 12 * longint'(j.subcarriers()) * j.layers;
@@ -593,6 +598,7 @@ module kt_tb_top #(
 
 `include "kt_tb_tests.svh"
 `include "kt_tb_tests_jobpath.svh"
+`include "kt_tb_tests_prec.svh"
 
   // MAIN
   initial begin

@@ -1,0 +1,333 @@
+  // PRECODER EXPORT TESTS
+  // Included in kt_tb_top after kt_tb_tests_jobpath.svh, whose helpers these tests reuse.
+
+  // A build without the export would pass these tests on UNSUPPORTED records, so it fails them.
+  function automatic bit precoder_built();
+    if (caps[1]) return 1;
+    fail($sformatf("CAPS %08h: the precoder export is not built", caps));
+    return 0;
+  endfunction
+
+  // Export bit and a block buffer of the job's own. Bits 5:0 of PRECODER_ADDR are ignored.
+  function automatic void add_precoder(input kt_tb_job j);
+    addr_t at = kt_tb_heap::take(j.precoder_bytes(), 64);
+    j.precoder = 1;
+    j.precoder_addr = at;
+    j.set_field('h00, 17, 1, 1);
+    j.set_addr('h78, at | addr_t'($urandom_range(0, 63)));
+  endfunction
+
+  function automatic longint unsigned block_bytes(input kt_tb_job j);
+    return 64 + 4 * longint'(j.antennas) * j.layers;
+  endfunction
+
+  // INPUT EDITS
+  // Applied after new_job() and before submit(), to both memories. Channel rows and the channel
+  // values of one subcarrier are whole lines, because B is a multiple of 16.
+  function automatic addr_t channel_at(input kt_tb_job j, input int unsigned layer,
+                                       input int unsigned subcarrier, input int unsigned antenna);
+    return j.get_addr('h38) + addr_t'(layer * longint'(j.word['h40/4]) +
+                                      4 * (longint'(subcarrier) * j.antennas + antenna));
+  endfunction
+
+  // Layer 'copy' gets the channel of layer 'source' on every subcarrier, and N0 is zero, so the
+  // Gram matrix is singular and every factorization is loaded.
+  function automatic void identical_users(input kt_tb_job j, input int unsigned source,
+                                          input int unsigned copy);
+    longint unsigned row = 48 * longint'(j.antennas) * j.rbs;
+    for (longint unsigned n = 0; n < row; n += 64)
+      put_line(channel_at(j, copy, 0, 0) + addr_t'(n), u_mem.read_line(channel_at(j, source, 0, 0) + addr_t'(n)));
+    j.word['h0C/4] = 0;
+  endfunction
+
+  function automatic void zero_column(input kt_tb_job j, input int unsigned layer, input int unsigned rb);
+    addr_t at = channel_at(j, layer, 12 * rb + 6, 0);
+    for (int unsigned n = 0; n < 4 * j.antennas; n += 64) put_line(at + addr_t'(n), '0);
+  endfunction
+
+  function automatic void clip_channel(input kt_tb_job j, input int unsigned layer, input int unsigned rb);
+    addr_t at = channel_at(j, layer, 12 * rb + 6, $urandom_range(0, j.antennas - 1));
+    logic [511:0] data = u_mem.read_line({at[39:6], 6'd0});
+    data[8*at[5:0]+:16] = $urandom_range(0, 1) ? 16'h7fff : 16'h8000;
+    put_line({at[39:6], 6'd0}, data);
+  endfunction
+
+  // TALLY
+  // What the RB headers and fault entries of subcarrier 6 show over a run, so that a test can
+  // require that its corners were reached.
+  int unsigned prec_blocks = 0;
+  int unsigned prec_loaded = 0;
+  int unsigned prec_zero = 0;
+  int unsigned prec_no_layer = 0;  // every layer a zero column, EW 0
+  int unsigned prec_clip = 0;
+  int unsigned prec_stepped = 0;  // inverse from a passing step
+  int unsigned prec_promoted = 0;
+
+  function automatic logic [31:0] word_at(input addr_t a);
+    logic [511:0] data = u_mem.read_line({a[39:6], 6'd0});
+    return data[8*a[5:0]+:32];
+  endfunction
+
+  function automatic void tally_precoder(input kt_tb_job j);
+    if (!j.precoder || !j.writes_once()) return;
+    for (int unsigned r = 0; r < j.rbs; r++) begin
+      logic [31:0] header = word_at(j.precoder_addr + addr_t'(r * block_bytes(j)));
+      logic [31:0] fault = word_at(j.fault_addr + addr_t'(4 * (12 * r + 6)));
+      logic [15:0] used = 16'((32'd1 << j.layers) - 1);
+      int stepped;
+      real bound;
+      prec_blocks++;
+      if (header[8]) prec_loaded++;
+      if (header[10]) prec_clip++;
+      if (header[31:16] != 0) prec_zero++;
+      if (header[31:16] == used) begin
+        prec_no_layer++;
+        expect_eq("EW of a block without a valid layer", header[7:0], 0);
+      end
+      if (fault[21]) prec_promoted++;
+      if (kt_model_job_bound(j.handle, int'(12 * r + 6), stepped, bound) != 0 && stepped != 0) prec_stepped++;
+    end
+  endfunction
+
+  task automatic close_precoder_batch(input longint unsigned limit = 2_000_000);
+    kt_tb_job batch[$];
+    foreach (jobs[i]) if (!jobs[i].checked) batch.push_back(jobs[i]);
+    close_batch(limit);
+    foreach (batch[i]) tally_precoder(batch[i]);
+  endtask
+
+  // Jobs that must run to OK, so that none passes on an UNSUPPORTED record.
+  function automatic void expect_ok(input kt_tb_job j, input string what);
+    if (j.code != CodeOk) fail($sformatf("%s: model code %s, expected OK", what, code_name(j.code)));
+  endfunction
+
+  // RANDOM JOBS WITH AND WITHOUT THE EXPORT
+  function automatic kt_tb_job precoder_job(input int unsigned max_rbs, input bit with_export);
+    int unsigned spacing[6] = '{1, 2, 3, 4, 6, 12};
+    int unsigned antennas = 16 << $urandom_range(0, 2);
+    int unsigned layers = $urandom_range(1, antennas < 16 ? antennas : 16);
+    kt_tb_job j = new_job(antennas, layers, $urandom_range(1, max_rbs), -1, real'($urandom_range(0, 20)),
+                          real'($urandom_range(10, 35)), real'($urandom_range(0, 3) * 16));
+    case ($urandom_range(0, 4))
+      1, 2: j.set_mode(1, spacing[$urandom_range(0, 5)], 1, 0, random_tau(), 0);
+      3: j.set_mode(2, 0, $urandom_range(1, 3), 1'($urandom), random_tau(), 0);
+      default: ;
+    endcase
+    if (with_export) add_precoder(j);
+    return j;
+  endfunction
+
+  task automatic precoder_random_phase(input int unsigned count, input int unsigned max_rbs,
+                                       input longint unsigned allowance);
+    for (int n = 0; n < count; n++) begin
+      kt_tb_job j = precoder_job(max_rbs, $urandom_range(0, 2) != 0);
+      j.extra_cycles = allowance;
+      submit(j);
+      if (j.precoder) expect_ok(j, job_text(j));
+      if ($urandom_range(0, 2) == 0 || n == count - 1) begin
+        arm_watchdog(allowance * count);
+        doorbell();
+        u_clkrst.wait_cycles($urandom_range(0, 400));
+      end
+      if ((prod_idx + 1) % 16 == 0) begin
+        arm_watchdog(allowance * count);
+        doorbell();
+        close_precoder_batch();
+      end
+    end
+    close_precoder_batch();
+  endtask
+
+  // CORNERS OF SUBCARRIER 6
+  // In adaptive mode subcarrier 6 is a base point at S = 1, 4 and 12 and a step at S = 2, 3 and 6.
+  task automatic precoder_corner_phase();
+    kt_tb_job j;
+    kt_tb_job corner[$];
+    int unsigned spacing[4] = '{12, 3, 6, 2};
+
+    // identical users with N0 = 0: loaded bases, steps from them promoted and loaded
+    j = new_job(64, 8, 2, -1, 6.0, 30.0);
+    identical_users(j, 0, 5);
+    corner.push_back(j);
+    foreach (spacing[i]) begin
+      j = new_job(32, 4, 2, -1, 6.0, 30.0, 16.0);
+      identical_users(j, 1, 2);
+      j.set_mode(1, spacing[i], 1, 0, 16'h0800, 0);
+      corner.push_back(j);
+    end
+
+    // zero columns at subcarrier 6, one layer or every layer
+    j = new_job(32, 6, 3, -1, 10.0, 25.0, 16.0);
+    zero_column(j, 2, 0);
+    zero_column(j, 5, 2);
+    zero_column(j, 0, 2);
+    corner.push_back(j);
+    j = new_job(16, 4, 2, -1, 10.0, 25.0, 16.0);
+    zero_column(j, 3, 1);
+    j.set_mode(1, 6, 1, 0, 16'h0800, 0);
+    corner.push_back(j);
+    j = new_job(16, 1, 2);
+    zero_column(j, 0, 1);
+    corner.push_back(j);
+
+    // a clipped channel value at subcarrier 6
+    j = new_job(32, 4, 2, -1, 10.0, 25.0, 16.0);
+    clip_channel(j, 1, 0);
+    j.set_mode(1, 3, 1, 0, 16'h0800, 0);
+    corner.push_back(j);
+
+    foreach (corner[i]) begin
+      add_precoder(corner[i]);
+      submit(corner[i]);
+      expect_ok(corner[i], job_text(corner[i]));
+      if (i % 5 == 4 || i == corner.size() - 1) begin
+        arm_watchdog(0);
+        doorbell();
+        close_precoder_batch();
+      end
+    end
+  endtask
+
+  task automatic test_precoder();
+    int unsigned count = 16;
+    int unsigned max_rbs = 4;
+    void'($value$plusargs("jobs=%d", count));
+    void'($value$plusargs("max_rbs=%d", max_rbs));
+    set_memory(200, 200, 10, 1);
+    configure({8'($urandom_range(0, 255)), 16'($urandom), 16'd0}, 16, 65536);
+    if (!precoder_built() || !modes_built()) return;
+
+    precoder_random_phase(count, max_rbs, 0);
+    precoder_corner_phase();
+
+    // the write port withholds most ready cycles, which the cycle bound does not assume
+    $display("[tb] precoder jobs under write backpressure");
+    u_mem.set_write_port(200, 60, 60, 20, 1);
+    precoder_random_phase(count / 2, max_rbs, 60_000);
+    set_memory(200, 200, 10, 1);
+
+    $display("[tb] precoder blocks: %0d, LOADED %0d, zero columns %0d (%0d without a valid layer), CLIP_CHANNEL %0d, stepped %0d, promoted %0d",
+             prec_blocks, prec_loaded, prec_zero, prec_no_layer, prec_clip, prec_stepped, prec_promoted);
+    if (prec_loaded == 0 || prec_zero == 0 || prec_no_layer == 0 || prec_clip == 0 || prec_stepped == 0 ||
+        prec_promoted == 0)
+      fail("a corner of subcarrier 6 was not reached");
+  endtask
+
+  // WRITE ERRORS ON PRECODER BLOCKS
+  // The failing line is the header line or a weight line of RB 2. The job still writes every
+  // other byte, and the next jobs, one of them with the export, run normally.
+  task automatic precoder_write_error_phase(input int detail, input bit header_line);
+    kt_tb_job j = new_job(32, 4, 4);
+    kt_tb_job next;
+    addr_t at;
+    add_precoder(j);
+    at = j.precoder_addr + addr_t'(2 * block_bytes(j) + (header_line ? 0 : 64 * $urandom_range(1, 8)));
+    $display("[tb] write %s on the precoder %s line at %h", detail == 1 ? "SLVERR" : "DECERR",
+             header_line ? "header" : "weight", at);
+    add_error(at, at + 63, 1, detail);
+    submit(j);
+    next = new_job(32, 4, 4);
+    add_precoder(next);
+    submit(next);
+    submit(new_job(16, 2, 2));
+    doorbell();
+    arm_watchdog(0);
+    close_precoder_batch();
+    expect_eq("model code of the job with a failed precoder write", j.code, CodeWriteError);
+    expect_ok(next, "job after the failed precoder write");
+    clear_errors();
+  endtask
+
+  // The write response of one precoder line held past TIMEOUT, then released.
+  task automatic precoder_write_timeout_phase();
+    kt_tb_job j = new_job(32, 4, 4);
+    kt_tb_job next;
+    addr_t at;
+    int unsigned wait_cycles = 2000;
+    longint unsigned start;
+    add_precoder(j);
+    at = j.precoder_addr + addr_t'(block_bytes(j) + 64 * $urandom_range(0, 8));
+    $display("[tb] write response of the precoder line at %h held past TIMEOUT %0d", at, wait_cycles);
+    reg_write(RegTimeout, wait_cycles);
+    timeout = wait_cycles;
+    u_mem.withhold_write(2, at, at + 63, 0);
+    kt_model_err_add(64'(at), 64'(at + 63), 1, 3);
+    j.extra_cycles = 4 * wait_cycles;
+    submit(j);
+    next = new_job(16, 2, 2);
+    add_precoder(next);
+    submit(next);
+    doorbell();
+    arm_watchdog(8 * wait_cycles);
+
+    start = cycle;
+    while (u_mem.write_hold_age(2) < 2 * wait_cycles && cycle - start < 400_000) @(posedge clk);
+    if (u_mem.write_hold_age(2) < 2 * wait_cycles) fail("precoder response hold never engaged");
+    u_mem.release_writes(2, u_mem.cycle);
+    close_precoder_batch();
+    expect_eq("model code of the job with a timed-out precoder write", j.code, CodeWriteError);
+    expect_ok(next, "job after the timed-out precoder write");
+    clear_errors();
+    reg_write(RegTimeout, 65536);
+    timeout = 65536;
+  endtask
+
+  task automatic test_precoder_write_error();
+    set_memory(50, 50, 5, 1);
+    configure(40'h00_0046_0000, 8, 65536);
+    if (!precoder_built()) return;
+    precoder_write_error_phase(1, 0);
+    precoder_write_error_phase(2, 1);
+    precoder_write_timeout_phase();
+    submit(healthy_job());
+    doorbell();
+    close_batch();
+  endtask
+
+  // PERFORMANCE
+  // The adaptive slot of target 1 with the export on, two jobs back to back. without_export is
+  // the figure of the same slot without it from the same run, or 0 when not measured.
+  task automatic perf_precoder(input longint unsigned without_export);
+    kt_tb_job batch[2];
+    longint unsigned per_slot;
+    foreach (batch[n]) begin
+      batch[n] = new_job(64, 8, 273, -1, 10.0, 30.0, 40.0);
+      batch[n].set_mode(1, 12, 1, 0, 16'h0800, 0);
+      add_precoder(batch[n]);
+      submit(batch[n]);
+      expect_ok(batch[n], "precoder perf job");
+    end
+    arm_watchdog(0);
+    doorbell();
+    close_batch(10_000_000);
+    foreach (batch[n]) begin
+      logic [511:0] record = u_mem.read_line(batch[n].status_addr);
+      $display("[tb] perf: adaptive S 12 with the precoder export, B 64, U 8, N 273, job %0d: %0d cycles to its status response, %0d promoted subcarriers",
+               n, batch[n].finish - (n == 0 ? batch[n].arrival : batch[n-1].finish), record[8*'h18+:16]);
+    end
+    per_slot = (batch[1].finish - batch[0].arrival) / 2;
+    if (without_export != 0)
+      $display("[tb] perf: target 1 with the precoder export: %0d cycles per slot, %0d without it, target 150000 %s",
+               per_slot, without_export, per_slot <= 150_000 ? "met" : "missed");
+    else
+      $display("[tb] perf: target 1 with the precoder export: %0d cycles per slot, target 150000 %s", per_slot,
+               per_slot <= 150_000 ? "met" : "missed");
+    if (per_slot > 150_000) fail($sformatf("adaptive full slot with the export takes %0d cycles", per_slot));
+  endtask
+
+  task automatic test_perf_precoder();
+    set_memory(200, 200, 10, 1);
+    configure(40'h00_0040_0000, 8, 65536);
+    if (!precoder_built() || !modes_built()) return;
+    perf_precoder(0);
+  endtask
+
+  task automatic run_prec_test(input string name, output bit found);
+    found = 1;
+    case (name)
+      "top_precoder": test_precoder();
+      "top_precoder_write_error": test_precoder_write_error();
+      "perf_precoder": test_perf_precoder();
+      default: found = 0;
+    endcase
+  endtask
