@@ -116,9 +116,10 @@
         j = new_job(16, 2, 4, 0);
         j.set_field('h20, 1, 1, 1);
       end
+      // a build with the export runs this job to OK, so it gets a block buffer of its own
       default: begin
         j = new_status_job();
-        j.set_field('h00, 17, 1, 1);
+        add_precoder(j);
       end
     endcase
     return j;
