@@ -29,11 +29,11 @@ Plan review
    * - One exponent per matrix leaves the strong layers 4 bits at a 40 dB spread, with -17 dB error and a reported 57 dB SINR.
      - high
      - Per-layer power-of-two scaling inside the 40-bit accumulators (A' = E A E), folded back into x, mu and the LLR scale.
-     - ``top_corners`` (40 dB spread, exact mode, against the model and the floating-point reference), ``top_review_modes`` (36 dB between two layers in adaptive and approximate mode).
+     - ``top_corners`` (40 dB spread, exact mode, against the model and the floating-point reference), ``top_review_modes`` (36 dB between two layers in adaptive and approximate mode), ``top_precoder_conjugate`` (exported weights of a job with 30 dB between layers, against the model and applied to H^T).
    * - Steps from a LOADED or FAILED base pass unflagged, because R was formed from A_w - A_c.
      - high
      - R is formed as I - X_c A_w from the inverse the base actually holds, so a singular or zero base fails the test.
-     - ``top_review_modes`` (N0 = 0 with identical users in adaptive mode at S = 12 and 3 and in approximate mode, every base loaded, every step must be promoted or flagged), ``model_selftest`` (a zero base and a loaded base against the singular neighbour both fail). No top-level test produces a FAILED base. The loading of 2^-8 keeps every pivot of a layer-scaled Gram matrix above the failure threshold of 2^-12, and no input was found that breaks the range of L^-1 instead, so the zero base is covered in the model self-test and the unit tests only.
+     - ``top_review_modes`` (N0 = 0 with identical users in adaptive mode at S = 12 and 3 and in approximate mode, every base loaded, every step must be promoted or flagged), ``model_selftest`` (a zero base and a loaded base against the singular neighbour both fail), ``top_precoder`` (identical users with N0 = 0 at S = 12, 6, 3 and 2, so that subcarrier 6 is a loaded base or a step from one, with its precoder block bit-exact against the model). No top-level test produces a FAILED base. The loading of 2^-8 keeps every pivot of a layer-scaled Gram matrix above the failure threshold of 2^-12, and no input was found that breaks the range of L^-1 instead, so the zero base is covered in the model self-test and the unit tests only.
    * - A clipped channel value on a strong layer flags only that layer, and the weak layer keeps a wrong filter and 48 dB reported SINR.
      - medium
      - A clipped channel value flags and erases every layer at that subcarrier.
@@ -73,7 +73,7 @@ Second review
    * - The exported precoder lacks the conjugate that TDD reciprocity needs, so one user receives nothing.
      - high
      - The specification exports conj(H A^-1) and states that the weights apply to the downlink channel H^T.
-     - ``float_model`` and ``model_selftest`` apply the float and the bit-true weights to H^T, with and without the conjugate. ``precoder`` holds every block of the unit against the double-precision conj(H A^-1). The unit is not wired to the top level yet.
+     - ``float_model`` and ``model_selftest`` apply the float and the bit-true weights to H^T, with and without the conjugate. ``precoder`` holds every block of the unit against the double-precision conj(H A^-1). ``top_precoder_conjugate`` reads the blocks that the design wrote back from memory, applies them to H^T of subcarrier 6 and requires every user's leak from the other streams to be at least 20 dB below its own stream, which the same weights without the conjugate miss. ``model_precoder_conjugate`` runs the same case through the bit-true model alone.
    * - The next job fills both gather banks before a DFT-s-OFDM job's transform pass starts.
      - high
      - The specification blocks retirement of the next job from the DFT-s-OFDM job's last retired subcarrier until its last transform-pass LLR has entered the packer.

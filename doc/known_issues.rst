@@ -9,6 +9,9 @@ Failing tests
 - Test ``model_idft_saturation`` fails: the IDFT misses the error bound of ``doc/arithmetic.rst`` on full-scale inputs whose corners add up in phase at one output. That output saturates at about 1.27 x 32,767 sqrt(M), every buffer then rounds at a step set by this peak, and the error of the other outputs reaches up to 2.2 times the RMS limit and 2.5 times the peak limit at 23 of the 53 lengths. The design gives the same outputs as the C++ model on such inputs (``make test-idft``), so the bound as written does not hold for every input, and the specification has yet to restrict it or change the stages.
 - Test ``top_promotion_rate`` fails: a 24-RB job at 64 antennas and 8 layers with every step promoted takes 12,762 cycles against 12,284 in exact mode (3.9% more), and the test allows 1% more. A promoted subcarrier needs 34 window words at 8 layers (14 for the feed, 10 each for the step and the Cholesky request) against 24 in exact mode, and the step engine adds about 90 cycles ahead of every promoted Cholesky request. On the full carrier full promotion costs 0.6% (``make perf``: 122,262 cycles against 121,525 in exact mode), so the loss is at the start and end of a short job.
 
+- Tests ``top_precoder``, ``top_precoder_write_error`` and ``top_precoder_conjugate`` fail: ``CAPS`` bit 1 reads 0 in the default build, because the precoder export is not wired at the top level. The tests fail on a build without the export instead of passing on ``UNSUPPORTED`` records.
+- Tests ``top_regs``, ``top_regs_fields`` and ``top_reset_points`` fail: ``CAPS`` bits 0 and 1 read 0 in the default build, while the specification has them follow ``KT_HAS_IDFT`` and ``KT_HAS_PRECODER``. ``top_min_regs`` expects 0 in the minimal build and passes.
+
 Missing features
 ----------------
 
@@ -130,7 +133,9 @@ Weaknesses
 - The precoder has 32 complex MAC lanes, against about 16 in the architecture, because (64, 16) needs 16,384 complex MACs per RB within 984 cycles. At eight layers or fewer half of them are idle.
 - Synthesized alone, the precoder meets the clock before placement with 61.5 ps to spare, but the synthesis tool's layout estimate leaves only 10 ps. It has not been laid out, and it is not in ``kt_mud.f``, so ``make elab`` and the full-design ``make synth`` do not cover it (its elaboration check passes when run on its own). Its slot RAMs are 32 and 16 words deep, so they fill only part of each 64-word macro (154 macros, 8,691 um^2).
 - The precoder export has no formal proof.
-- The C++ model forms the precoder block of one RB from the stage outputs of its subcarrier 6 (``kt_model_precoder``), but the job model does not call it yet. A precoder descriptor completes with ``UNSUPPORTED`` in the model as in the design, and the top-level testbench has no expected precoder blocks.
+- A ``FAILED`` subcarrier 6 cannot be produced from the ports (see the design review), so the ``FAILED`` header and the zero block of such an RB are checked only in ``model_selftest`` and ``precoder``. ``top_precoder`` reaches ``LOADED``, zero columns (one layer and every layer), ``CLIP_CHANNEL``, a passing step and a promoted step at subcarrier 6, and fails if any of them is missed.
+- The top-level precoder tests hold the design's blocks bit-exact against the job model, which forms them with the same stage functions that the unit test checks (``kt_model_precoder``). Only ``top_precoder_conjugate`` holds the blocks against the floating-point model, on its own jobs. It prints their error against the double-precision ``conj(H A^-1)`` without a limit, because the bound of ``doc/arithmetic.rst`` assumes a correctly rounded inverse and the Cholesky engine adds its own error.
+- ``top_precoder_conjugate`` measures the downlink leak only on RBs without ``LOADED``, ``FAILED`` or ``CLIP_CHANNEL`` and with at least two valid layers. Its jobs run at 20 dB SNR on 16 to 64 antennas with up to 16 layers. A square 16 x 16 channel leaks up to -5 dB in the float model as well, so it is left out.
 - The precoder error bound of ``doc/arithmetic.rst`` is claimed only where ``kappa^1.5 U 2^-14.5 <= 1/8``. After a loading of 2^-8 the 34 ``LOADED`` RBs of ``make test-model_selftest`` (identical layers without noise) have kappa from 170 to several hundred, so none of them is inside the claim. Their weights are held only against the float value of their own inverse, with the hn and output terms of the bound.
 - The random RBs of ``make test-model_selftest`` reach EW from -34 to -14 and channel exponents from 0 to 14. The ends of the range -59 to 9 that the specification states for the precoder exponent are not exercised.
 - The scheduler's step result buffer holds 32 rows of 640 bits (about 20 kbit) beside the inverse store, because Cholesky and step results share the store's one write port and the step response has no ready.
