@@ -8,10 +8,7 @@ Failing tests
 
 - Test ``model_idft_saturation`` fails: the IDFT misses the error bound of ``doc/arithmetic.rst`` on full-scale inputs whose corners add up in phase at one output. That output saturates at about 1.27 x 32,767 sqrt(M), every buffer then rounds at a step set by this peak, and the error of the other outputs reaches up to 2.2 times the RMS limit and 2.5 times the peak limit at 23 of the 53 lengths. The design gives the same outputs as the C++ model on such inputs (``make test-idft``), so the bound as written does not hold for every input, and the specification has yet to restrict it or change the stages.
 - Test ``top_promotion_rate`` fails: a 24-RB job at 64 antennas and 8 layers with every step promoted takes 12,762 cycles against 12,284 in exact mode (3.9% more), and the test allows 1% more. A promoted subcarrier needs 34 window words at 8 layers (14 for the feed, 10 each for the step and the Cholesky request) against 24 in exact mode, and the step engine adds about 90 cycles ahead of every promoted Cholesky request. On the full carrier full promotion costs 0.6% (``make perf``: 122,262 cycles against 121,525 in exact mode), so the loss is at the start and end of a short job.
-- Test ``top_precoder`` fails: ``CAPS`` bit 1 reads 0 in the default build, because the precoder export is not wired at the top level. The precoder tests fail on a build without the export instead of passing on ``UNSUPPORTED`` records.
-- Test ``top_precoder_write_error`` fails for the same reason as ``top_precoder``.
-- Test ``top_precoder_conjugate`` fails for the same reason as ``top_precoder``. The same case passes through the bit-true model alone (``model_precoder_conjugate``).
-- Test ``top_regs`` fails: ``CAPS`` bits 0 and 1 read 0 in the default build, while the specification has them follow ``KT_HAS_IDFT`` and ``KT_HAS_PRECODER``. ``top_min_regs`` expects 0 in the minimal build and passes.
+- Test ``top_regs`` fails: ``CAPS`` bit 0 reads 0 in the default build, because the IDFT is not wired at the top level, while the specification has it follow ``KT_HAS_IDFT``. Bit 1 follows ``KT_HAS_PRECODER``, and ``top_min_regs`` expects both bits 0 in the minimal build and passes.
 - Test ``top_regs_fields`` fails on ``CAPS`` for the same reason as ``top_regs``.
 - Test ``top_reset_points`` fails on ``CAPS`` for the same reason as ``top_regs``, since it reads the register values after each reset.
 
