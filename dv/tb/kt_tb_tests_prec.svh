@@ -188,6 +188,32 @@
     end
   endtask
 
+  // ABORTS
+  // A read error on a later channel tile aborts an export job while some of its RBs are in the
+  // precoder. Five export jobs follow, so that the fifth reuses the aborted job's context tag.
+  task automatic precoder_abort_phase(input int unsigned mode_code);
+    kt_tb_job j = new_job(32, 8, 6, -1, 10.0, 30.0, 16.0);
+    int unsigned rb = $urandom_range(1, 5);
+    addr_t at = j.get_addr('h38) + addr_t'(2 * j.word['h40/4] + 48 * 32 * rb + 64);
+    if (mode_code == 1) j.set_mode(1, 3, 1, 0, 16'h0800, 0);
+    add_precoder(j);
+    $display("[tb] read error on RB %0d of an export job at %h, then five export jobs", rb, at);
+    add_error(at, at, 0, 1);
+    submit(j);
+    for (int n = 0; n < 5; n++) begin
+      kt_tb_job next = new_job(32, 8, 2, -1, 10.0, 30.0, 16.0);
+      if (n % 2 == 1) next.set_mode(1, 6, 1, 0, 16'h0800, 0);
+      add_precoder(next);
+      submit(next);
+      expect_ok(next, job_text(next));
+    end
+    arm_watchdog(0);
+    doorbell();
+    close_precoder_batch();
+    expect_eq("model code of the aborted export job", j.code, CodeAborted);
+    clear_errors();
+  endtask
+
   task automatic test_precoder();
     int unsigned count = 16;
     int unsigned max_rbs = 4;
@@ -199,6 +225,8 @@
 
     precoder_random_phase(count, max_rbs, 0);
     precoder_corner_phase();
+    precoder_abort_phase(0);
+    precoder_abort_phase(1);
 
     // the write port withholds most ready cycles, which the cycle bound does not assume
     $display("[tb] precoder jobs under write backpressure");
