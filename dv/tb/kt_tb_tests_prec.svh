@@ -350,12 +350,41 @@
     perf_precoder(0);
   endtask
 
+  // MINIMAL BUILD
+  // An export job completes with UNSUPPORTED after its descriptor fetch of two beats, and a
+  // healthy job follows it.
+  task automatic test_precoder_unsupported();
+    set_memory(50, 50, 5, 1);
+    configure(40'h00_0048_0000, 8, 65536);
+    if (KT_HAS_PRECODER || caps[1]) begin
+      fail($sformatf("CAPS %08h: this test runs on a build without the precoder export", caps));
+      return;
+    end
+    for (int n = 0; n < 3; n++) begin
+      kt_tb_job j = precoder_job(4, 1);
+      longint unsigned reads_before = u_mem.rd_beats;
+      submit(j);
+      expect_eq("model code of an export job in the minimal build", j.code, CodeUnsupported);
+      doorbell();
+      close_batch();
+      if (u_mem.rd_beats - reads_before != 2)
+        fail($sformatf("%s: %0d read beats, expected the descriptor fetch of 2", job_text(j),
+                       u_mem.rd_beats - reads_before));
+      if (u_mem.bytes_written(j.precoder_addr, j.precoder_addr + addr_t'(j.precoder_bytes())) != 0)
+        fail($sformatf("%s: precoder bytes written", job_text(j)));
+      submit(healthy_job());
+      doorbell();
+      close_batch();
+    end
+  endtask
+
   task automatic run_prec_test(input string name, output bit found);
     found = 1;
     case (name)
       "top_precoder": test_precoder();
       "top_precoder_write_error": test_precoder_write_error();
       "perf_precoder": test_perf_precoder();
+      "top_precoder_unsupported": test_precoder_unsupported();
       default: found = 0;
     endcase
   endtask

@@ -13,6 +13,12 @@ $(addprefix test-,$(PREC_TOP_TESTS)): test-%: $(TOP_TB_DEP)
 test-top_precoder_conjugate: $(TOP_TB_DEP)
 	$(call run_cases,precoder_conjugate)
 
+# Export jobs on the minimal build
+TOP_TESTS += top_min_precoder
+.PHONY: test-top_min_precoder
+test-top_min_precoder: $(TOP_MIN_F) $(TOP_MIN_DEP)
+	$(TOP_MIN_RUN) +test=top_precoder_unsupported
+
 # The adaptive slot of target 1 with the export on, alone. make perf runs it after the other slots.
 perf-precoder: $(TOP_TB)
 	$(TOP_TB) $(VERILATOR_RUN) +seed=$(SEED) +test=perf_precoder
