@@ -214,6 +214,50 @@
     clear_errors();
   endtask
 
+  // RESET
+  // A reset lands while export jobs are in flight, at a random point after their first writes.
+  // Jobs after it must see nothing of the channel or inverse halves that the taps held.
+  task automatic precoder_reset_phase();
+    kt_tb_job j = new_job(64, 8, 6, -1, 10.0, 30.0, 16.0);
+    longint unsigned start = u_mem.wr_beats;
+    int unsigned beats = $urandom_range(5, 150);
+    j.set_mode(1, 3, 1, 0, 16'h0800, 0);
+    add_precoder(j);
+    submit(j);
+    j = new_job(32, 4, 2);
+    add_precoder(j);
+    submit(j);
+    doorbell();
+    arm_watchdog(0);
+    while (u_mem.wr_beats < start + beats) @(posedge clk);
+    foreach (jobs[i]) if (!jobs[i].checked) jobs[i].killed = 1;
+    $display("[tb] reset after %0d write beats of two export jobs", u_mem.wr_beats - start);
+    u_clkrst.reset(4);
+    void'(stray_sweep());
+
+    // fresh memory, model and registry
+    kt_model_reset();
+    u_mem.clear();
+    clear_errors();
+    registry_clear();
+    log_queue.delete();
+    jobs_done = 0;
+    jobs_failed = 0;
+    irq_expect = 0;
+    timeout = 65536;
+    configure(40'h00_004C_0000, 8, 65536);
+    for (int n = 0; n < 4; n++) begin
+      j = new_job(32, 8, $urandom_range(1, 3), -1, 10.0, 30.0, 16.0);
+      if (n % 2 == 0) j.set_mode(1, 3, 1, 0, 16'h0800, 0);
+      add_precoder(j);
+      submit(j);
+      expect_ok(j, job_text(j));
+    end
+    doorbell();
+    arm_watchdog(0);
+    close_precoder_batch();
+  endtask
+
   task automatic test_precoder();
     int unsigned count = 16;
     int unsigned max_rbs = 4;
@@ -233,6 +277,7 @@
     u_mem.set_write_port(200, 60, 60, 20, 1);
     precoder_random_phase(count / 2, max_rbs, 60_000);
     set_memory(200, 200, 10, 1);
+    precoder_reset_phase();
 
     $display("[tb] precoder blocks: %0d, LOADED %0d, zero columns %0d (%0d without a valid layer), CLIP_CHANNEL %0d, stepped %0d, promoted %0d",
              prec_blocks, prec_loaded, prec_zero, prec_no_layer, prec_clip, prec_stepped, prec_promoted);
