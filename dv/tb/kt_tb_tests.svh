@@ -720,7 +720,7 @@
       "perf": test_perf();
       default: begin
         run_jobpath_test(name, found);
-        if (!found) run_prec_test(name, found);
+        if (!found) run_precoder_test(name, found);
         if (!found) $fatal(1, "[tb] unknown test %s", name);
       end
     endcase

@@ -36,7 +36,8 @@
                                           input int unsigned copy);
     longint unsigned row = 48 * longint'(j.antennas) * j.rbs;
     for (longint unsigned n = 0; n < row; n += 64)
-      put_line(channel_at(j, copy, 0, 0) + addr_t'(n), u_mem.read_line(channel_at(j, source, 0, 0) + addr_t'(n)));
+      put_line(channel_at(j, copy, 0, 0) + addr_t'(n),
+               u_mem.read_line(channel_at(j, source, 0, 0) + addr_t'(n)));
     j.word['h0C/4] = 0;
   endfunction
 
@@ -55,13 +56,13 @@
   // TALLY
   // What the RB headers and fault entries of subcarrier 6 show over a run, so that a test can
   // require that its corners were reached.
-  int unsigned prec_blocks = 0;
-  int unsigned prec_loaded = 0;
-  int unsigned prec_zero = 0;
-  int unsigned prec_no_layer = 0;  // every layer a zero column, EW 0
-  int unsigned prec_clip = 0;
-  int unsigned prec_stepped = 0;  // inverse from a passing step
-  int unsigned prec_promoted = 0;
+  int unsigned precoder_blocks = 0;
+  int unsigned precoder_loaded = 0;
+  int unsigned precoder_zero = 0;
+  int unsigned precoder_no_layer = 0;  // every layer a zero column, EW 0
+  int unsigned precoder_clip = 0;
+  int unsigned precoder_stepped = 0;  // inverse from a passing step
+  int unsigned precoder_promoted = 0;
 
   function automatic logic [31:0] word_at(input addr_t a);
     logic [511:0] data = u_mem.read_line({a[39:6], 6'd0});
@@ -76,16 +77,17 @@
       logic [15:0] used = 16'((32'd1 << j.layers) - 1);
       int stepped;
       real bound;
-      prec_blocks++;
-      if (header[8]) prec_loaded++;
-      if (header[10]) prec_clip++;
-      if (header[31:16] != 0) prec_zero++;
+      precoder_blocks++;
+      if (header[8]) precoder_loaded++;
+      if (header[10]) precoder_clip++;
+      if (header[31:16] != 0) precoder_zero++;
       if (header[31:16] == used) begin
-        prec_no_layer++;
+        precoder_no_layer++;
         expect_eq("EW of a block without a valid layer", header[7:0], 0);
       end
-      if (fault[21]) prec_promoted++;
-      if (kt_model_job_bound(j.handle, int'(12 * r + 6), stepped, bound) != 0 && stepped != 0) prec_stepped++;
+      if (fault[21]) precoder_promoted++;
+      if (kt_model_job_bound(j.handle, int'(12 * r + 6), stepped, bound) != 0 && stepped != 0)
+        precoder_stepped++;
     end
   endfunction
 
@@ -280,9 +282,10 @@
     precoder_reset_phase();
 
     $display("[tb] precoder blocks: %0d, LOADED %0d, zero columns %0d (%0d without a valid layer), CLIP_CHANNEL %0d, stepped %0d, promoted %0d",
-             prec_blocks, prec_loaded, prec_zero, prec_no_layer, prec_clip, prec_stepped, prec_promoted);
-    if (prec_loaded == 0 || prec_zero == 0 || prec_no_layer == 0 || prec_clip == 0 || prec_stepped == 0 ||
-        prec_promoted == 0)
+             precoder_blocks, precoder_loaded, precoder_zero, precoder_no_layer, precoder_clip,
+             precoder_stepped, precoder_promoted);
+    if (precoder_loaded == 0 || precoder_zero == 0 || precoder_no_layer == 0 || precoder_clip == 0 ||
+        precoder_stepped == 0 || precoder_promoted == 0)
       fail("a corner of subcarrier 6 was not reached");
   endtask
 
@@ -383,8 +386,8 @@
       $display("[tb] perf: target 1 with the precoder export: %0d cycles per slot, %0d without it, target 150000 %s",
                per_slot, without_export, per_slot <= 150_000 ? "met" : "missed");
     else
-      $display("[tb] perf: target 1 with the precoder export: %0d cycles per slot, target 150000 %s", per_slot,
-               per_slot <= 150_000 ? "met" : "missed");
+      $display("[tb] perf: target 1 with the precoder export: %0d cycles per slot, target 150000 %s",
+               per_slot, per_slot <= 150_000 ? "met" : "missed");
     if (per_slot > 150_000) fail($sformatf("adaptive full slot with the export takes %0d cycles", per_slot));
   endtask
 
@@ -423,7 +426,7 @@
     end
   endtask
 
-  task automatic run_prec_test(input string name, output bit found);
+  task automatic run_precoder_test(input string name, output bit found);
     found = 1;
     case (name)
       "top_precoder": test_precoder();
