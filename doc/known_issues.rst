@@ -89,7 +89,6 @@ Weaknesses
 - A ``FAILED`` base cannot be produced from the ports (see the design review), so steps from a zero base are checked in ``model_selftest`` and the unit tests only.
 - The robustness share of target 3 takes a step as over the bound from a double-precision base inverse, while the design steps from an 18-bit one. Steps within that rounding of tau can go either way, which the 99% share allows.
 - In ``adaptive_accuracy`` at 3% delay spread every non-base step exceeds tau = 2^-5 in the float model as well, so the -30 dB figure there rests on promotion. The jobs at 1% delay spread carry steps that pass.
-- The precoder export lengthens the adaptive slot of target 1 from 120,030 to 128,018 cycles (``make perf``, the two slots in one run with different channel draws). Both meet the 150,000 cycles of target 1, but the difference is far larger than the spread between the two slots without the export. Where the cycles go has not been measured.
 - ``make perf`` draws channels with taps up to 40 samples of a 4096-point symbol (1%), so target 1 is measured at the promotion load of that delay spread, 490 and 577 of the 3,003 steps of a slot. A single full-carrier job with every step promoted takes 122,262 cycles, but two such slots back to back have not been run. ``top_promotion_rate`` compares full promotion with exact mode within 1%, because the two runs see different channel data.
 - The step engine has 64 complex MACs of its own (four lanes of 16), so the small-matrix engine has 128 against the architecture's 64. Sharing the equalization lanes would leave 9 cycles of every 33 at (64, 8) for about 800 MACs of a step.
 - The step engine keeps R', W, two P buffers and two slots of A' and Z in flops, about 113 kbit.
