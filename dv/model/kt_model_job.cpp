@@ -133,6 +133,7 @@ struct subcarrier_t {
   int32_t exp_h, exp_y, clip_channel, clip_sample, zero_column, mf_exp;
   int32_t layer_exp[16], noise[16], noise_shift[16];
   std::vector<int32_t> a, mf;
+  std::vector<int32_t> hs;  // shifted channel, kept for the precoder at subcarrier 6 of an RB
 };
 
 // x* of one subcarrier: A' (Hermitian from its upper triangle, Q1.17) solved against Y by
@@ -294,6 +295,7 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
   uint64_t smp_addr = d.addr(0x28), chn_addr = d.addr(0x38), llr_addr = d.addr(0x48), fault_addr = d.addr(0x58);
   uint64_t status_addr = d.addr(0x60) & ~uint64_t(63);
   uint64_t scratch_addr = d.addr(0x68) & ~uint64_t(63);
+  uint64_t precoder_addr = d.addr(0x78) & ~uint64_t(63);
   uint32_t smp_stride = d.word[0x30 / 4], chn_stride = d.word[0x40 / 4], llr_stride = d.word[0x50 / 4];
   int b = antenna_code <= 2 ? 16 << antenna_code : 0;
   res.job_id = d.word[1];
@@ -329,7 +331,8 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
   if (detail) {
     res.code = KT_MODEL_BAD_DESCRIPTOR;
     res.detail = detail;
-  } else if ((mode == 1 && !(s.caps & 4)) || (mode == 2 && !(s.caps & 8)) || precoder || (dfts && !(s.caps & 1))) {
+  } else if ((mode == 1 && !(s.caps & 4)) || (mode == 2 && !(s.caps & 8)) || (precoder && !(s.caps & 2)) ||
+             (dfts && !(s.caps & 1))) {
     res.code = KT_MODEL_UNSUPPORTED;
   }
   res.detail_known = 1;
@@ -439,6 +442,7 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
                        &sc.zero_column, hs.data(), ys.data());
       kt_model_gram(b, u, hs.data(), ys.data(), sc.exp_h, sc.zero_column, int32_t(noise_mant), noise_exp,
                     sc.a.data(), sc.mf.data(), sc.layer_exp, sc.noise, sc.noise_shift, &sc.mf_exp);
+      if (precoder && k % 12 == 6) sc.hs = hs;
     }
 
     // inverses: base points and every exact-mode subcarrier by Cholesky, the rest by a step
@@ -481,6 +485,19 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
         kt_model_sme_step(u, x.data(), inv_exp, loaded, failed, b2, sc.mf.data(), sc.layer_exp, sc.noise,
                           sc.noise_shift, sc.mf_exp, sc.exp_h, sc.exp_y, mods, int32_t(llr_scale), eq.data(), mu16,
                           gain, gain_exp, rho, scale, shift);
+
+        // precoder block from the inverse this subcarrier was equalized with
+        if (precoder && k % 12 == 6) {
+          std::vector<int32_t> weights(KT_MODEL_W_WORDS);
+          std::vector<uint32_t> words(KT_MODEL_PRECODER_MAX_WORDS);
+          int32_t weight_exp;
+          uint32_t header = kt_model_precoder(b, u, sc.hs.data(), sc.exp_h, sc.layer_exp, sc.zero_column,
+                                              sc.clip_channel, x.data(), inv_exp, loaded, failed, weights.data(),
+                                              &weight_exp, nullptr);
+          int32_t count = kt_model_precoder_block(b, u, header, weights.data(), words.data());
+          uint64_t at = kt_model_precoder_addr(precoder_addr, b, u, k / 12);
+          for (int32_t n = 0; n < count; n++) s.expect.claim_word(at + 4 * uint64_t(n), words[n]);
+        }
 
         // LLRs
         for (int t = 0; t < 12; t++)
@@ -536,6 +553,9 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
       for (uint64_t line = start & ~uint64_t(63); line < start + bytes; line += 64) job.owned_lines.insert(line & kAddrMask);
     }
     for (uint64_t line = fault_addr; line < fault_addr + 48 * uint64_t(rbs); line += 64) job.owned_lines.insert(line & kAddrMask);
+    if (precoder)
+      for (uint64_t n = 0; n < (64 + 4 * uint64_t(b) * u) * rbs; n += 64)
+        job.owned_lines.insert((precoder_addr + n) & kAddrMask);
     for (int l = 0; l < u; l++) {
       if (!(dfts >> l & 1)) continue;
       uint64_t start = transform.scratch_row(l);
@@ -598,6 +618,8 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
     for (int l = 0; l < u; l++)
       if (dfts >> l & 1)
         for (uint64_t n = 0; n < 576 * uint64_t(rbs); n++) s.expect.touch(scratch_addr + 576 * uint64_t(rbs) * l + n);
+    if (precoder)
+      for (uint64_t n = 0; n < (64 + 4 * uint64_t(b) * u) * rbs; n++) s.expect.touch(precoder_addr + n);
   }
 
   // status record

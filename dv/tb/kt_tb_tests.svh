@@ -116,9 +116,10 @@
         j = new_job(16, 2, 4, 0);
         j.set_dfts(16'b10);
       end
+      // a build with the export runs this job to OK, so it gets a block buffer of its own
       default: begin
         j = new_status_job();
-        j.set_field('h00, 17, 1, 1);
+        add_precoder(j);
       end
     endcase
     return j;
@@ -326,7 +327,7 @@
   task automatic expect_reset_values();
     reg_expect(RegId, 32'h4B54_4D44);
     reg_expect(RegVersion, 32'h0001_0000);
-    reg_expect(RegCaps, 32'h0, 32'h3);  // no IDFT and no precoder in this build
+    reg_expect(RegCaps, {30'd0, KT_HAS_PRECODER, KT_HAS_IDFT}, 32'h3);
     reg_expect(RegCaps, {16'd256, 16'd0}, 32'hffff_0000);
     reg_expect(RegCaps, 32'h0, 32'h0000_fff0);
     reg_expect(RegCtrl, 0);
@@ -703,6 +704,7 @@
     $display("[tb] perf: target 1: %0d cycles per slot, target 150000 %s", per_slot,
              per_slot <= 150_000 ? "met" : "missed");
     if (per_slot > 150_000) fail($sformatf("adaptive full slot takes %0d cycles", per_slot));
+    if (precoder_built()) perf_precoder(per_slot);
   endtask
 
   task automatic run_test(input string name);
@@ -720,6 +722,7 @@
       default: begin
         run_jobpath_test(name, found);
         if (!found) run_dfts_test(name, found);
+        if (!found) run_precoder_test(name, found);
         if (!found) $fatal(1, "[tb] unknown test %s", name);
       end
     endcase

@@ -405,6 +405,11 @@ module kt_tb_top #(
           void'(compare_lines(lo, lo + addr_t'(j.scratch_bytes()), what));
           if (j.writes_once()) check_once(lo, lo + addr_t'(j.scratch_bytes()), what);
         end
+      if (j.precoder) begin
+        addr_t hi = j.precoder_addr + addr_t'(j.precoder_bytes());
+        void'(compare_lines(j.precoder_addr, hi, {name, " precoder"}));
+        if (j.writes_once()) check_once(j.precoder_addr, hi, {name, " precoder"});
+      end
     end
     if (j.code == CodeOk) begin
       longint unsigned want = 12 * longint'(j.subcarriers()) * j.layers;
@@ -602,6 +607,7 @@ module kt_tb_top #(
 `include "kt_tb_tests.svh"
 `include "kt_tb_tests_jobpath.svh"
 `include "kt_tb_tests_dfts.svh"
+`include "kt_tb_tests_prec.svh"
 
   // MAIN
   initial begin
