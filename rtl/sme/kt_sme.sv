@@ -162,6 +162,9 @@ module kt_sme
   );
 
   // LAYER GAINS
+  logic early_valid;
+  logic early_sel;
+  logic [KtLayerW-1:0] early_layer;
   logic gain_valid;
   logic gain_sel;
   logic [KtLayerW-1:0] gain_layer;
@@ -171,33 +174,86 @@ module kt_sme
   logic [KtRhoW-1:0] gain_rho;
   logic signed [XShiftW-1:0] gain_x_shift;
 
+  // The gain operands are registered first, because the link comes straight
+  // from the read side of the scheduler's FIFO. To keep the rate at U = 1,
+  // rho and x_shift are written one cycle ahead of the other values and
+  // release the buffer. The beat reads mu, scale and shift LaneLatency cycles
+  // after its issue, long after the last of them lands.
+  logic gain_in_valid;
+  logic gain_in_sel;
+  logic [KtLayerW-1:0] gain_in_layer;
+  logic signed [KtMantW-1:0] gain_in_diag;
+  logic [KtNoiseW-1:0] gain_in_noise;
+  logic signed [KtShiftW-1:0] gain_in_noise_exp;
+  logic gain_in_loaded;
+  logic gain_in_failed;
+  logic [KtStepErrW-1:0] gain_in_step_err;
+  logic signed [KtShiftW-1:0] gain_in_inv_exp;
+  logic [KtLayerExpW-1:0] gain_in_layer_exp;
+  logic [KtBfpExpW-1:0] gain_in_exp_h;
+  logic [KtBfpExpW-1:0] gain_in_exp_y;
+  logic signed [KtShiftW-1:0] gain_in_mf_exp;
+  kt_mod_e gain_in_modulation;
+  logic [15:0] gain_in_llr_scale;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gain_in_valid <= 1'b0;
+    end else begin
+      gain_in_valid <= x_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (x_write) begin
+      gain_in_sel <= load_sel;
+      gain_in_layer <= mat.row;
+      gain_in_diag <= mat.data[mat.row].i;
+      gain_in_noise <= row_info.gram.noise[mat.row];
+      gain_in_noise_exp <= row_info.gram.noise_exp[mat.row];
+      gain_in_loaded <= row_info.loaded;
+      gain_in_failed <= row_info.failed;
+      gain_in_step_err <= row_info.step_err;
+      gain_in_inv_exp <= row_info.inv_exp;
+      gain_in_layer_exp <= row_info.gram.layer_exp[mat.row];
+      gain_in_exp_h <= row_info.gram.flags.exp_h;
+      gain_in_exp_y <= row_info.gram.flags.exp_y;
+      gain_in_mf_exp <= row_info.gram.mf_exp;
+      gain_in_modulation <= kt_mod_e'(ctx.ctx[row_tag].modulation[mat.row]);
+      gain_in_llr_scale <= ctx.ctx[row_tag].llr_scale;
+    end
+  end
+
   kt_sme_gain u_gain (
       .clk          (clk),
       .rst_n        (rst_n),
-      .in_valid     (x_write),
-      .in_sel       (load_sel),
-      .in_layer     (mat.row),
-      .in_diag      (mat.data[mat.row].i),
-      .in_noise     (row_info.gram.noise[mat.row]),
-      .in_noise_exp (row_info.gram.noise_exp[mat.row]),
-      .in_loaded    (row_info.loaded),
-      .in_failed    (row_info.failed),
-      .in_step_err  (row_info.step_err),
-      .in_inv_exp   (row_info.inv_exp),
-      .in_layer_exp (row_info.gram.layer_exp[mat.row]),
-      .in_exp_h     (row_info.gram.flags.exp_h),
-      .in_exp_y     (row_info.gram.flags.exp_y),
-      .in_mf_exp    (row_info.gram.mf_exp),
-      .in_modulation(kt_mod_e'(ctx.ctx[row_tag].modulation[mat.row])),
-      .in_llr_scale (ctx.ctx[row_tag].llr_scale),
+      .in_valid     (gain_in_valid),
+      .in_sel       (gain_in_sel),
+      .in_layer     (gain_in_layer),
+      .in_diag      (gain_in_diag),
+      .in_noise     (gain_in_noise),
+      .in_noise_exp (gain_in_noise_exp),
+      .in_loaded    (gain_in_loaded),
+      .in_failed    (gain_in_failed),
+      .in_step_err  (gain_in_step_err),
+      .in_inv_exp   (gain_in_inv_exp),
+      .in_layer_exp (gain_in_layer_exp),
+      .in_exp_h     (gain_in_exp_h),
+      .in_exp_y     (gain_in_exp_y),
+      .in_mf_exp    (gain_in_mf_exp),
+      .in_modulation(gain_in_modulation),
+      .in_llr_scale (gain_in_llr_scale),
+      .early_valid  (early_valid),
+      .early_sel    (early_sel),
+      .early_layer  (early_layer),
+      .early_rho    (gain_rho),
+      .early_x_shift(gain_x_shift),
       .out_valid    (gain_valid),
       .out_sel      (gain_sel),
       .out_layer    (gain_layer),
       .out_mu       (gain_mu),
       .out_scale    (gain_scale),
-      .out_shift    (gain_shift),
-      .out_rho      (gain_rho),
-      .out_x_shift  (gain_x_shift)
+      .out_shift    (gain_shift)
   );
 
   logic [KtMuW-1:0] param_mu[Buffers][KtMaxLayers];
@@ -211,8 +267,10 @@ module kt_sme
       param_mu[gain_sel][gain_layer] <= gain_mu;
       param_scale[gain_sel][gain_layer] <= gain_scale;
       param_shift[gain_sel][gain_layer] <= gain_shift;
-      param_rho[gain_sel][gain_layer] <= gain_rho;
-      param_x_shift[gain_sel][gain_layer] <= gain_x_shift;
+    end
+    if (early_valid) begin
+      param_rho[early_sel][early_layer] <= gain_rho;
+      param_x_shift[early_sel][early_layer] <= gain_x_shift;
     end
   end
 
@@ -261,7 +319,7 @@ module kt_sme
           state[b] <= BufLoading;
         end
         pending[b] <= pending[b] + PendingW'(load_here && x_write)
-            - PendingW'(gain_valid && gain_sel == 1'(b));
+            - PendingW'(early_valid && early_sel == 1'(b));
       end
     end
   end

@@ -22,14 +22,17 @@ module kt_sme_gain
     input  logic signed [   KtShiftW-1:0] in_mf_exp,      // F
     input  kt_mod_e                       in_modulation,
     input  logic        [           15:0] in_llr_scale,
+    output logic                          early_valid,    // rho and x_shift, a cycle ahead
+    output logic                          early_sel,
+    output logic        [   KtLayerW-1:0] early_layer,
+    output logic        [     KtRhoW-1:0] early_rho,
+    output logic signed [    XShiftW-1:0] early_x_shift,
     output logic                          out_valid,
     output logic                          out_sel,
     output logic        [   KtLayerW-1:0] out_layer,
     output logic        [      KtMuW-1:0] out_mu,
     output logic        [   KtScaleW-1:0] out_scale,
-    output logic signed [   KtShiftW-1:0] out_shift,
-    output logic        [     KtRhoW-1:0] out_rho,
-    output logic signed [    XShiftW-1:0] out_x_shift
+    output logic signed [   KtShiftW-1:0] out_shift
 );
 
   localparam int NoiseTermW = KtNoiseW + 1;  // t_i, saturating
@@ -434,17 +437,21 @@ module kt_sme_gain
     x_shift10 <= x_shift9;
   end
 
+  assign early_valid = v10;
+  assign early_sel = sel10;
+  assign early_layer = layer10;
+  assign early_rho = rho10;
+  assign early_x_shift = x_shift10;
+
   // STAGE 12 SCALE NORMALIZATION COUNT
   logic v11;
   logic [ScaleProdW-1:0] scale11;
   logic [ScaleLzW-1:0] scale_zeros;
   logic [ScaleLzW-1:0] scale_zeros11;
-  logic [KtRhoW-1:0] rho11;
   logic signed [GainExpW-1:0] gain_exp11;
   logic sel11;
   logic [KtLayerW-1:0] layer11;
   logic [KtMuW-1:0] mu11;
-  logic signed [XShiftW-1:0] x_shift11;
 
   kt_lzc #(
       .WIDTH(ScaleProdW)
@@ -464,12 +471,10 @@ module kt_sme_gain
   always_ff @(posedge clk) begin
     scale11 <= scale10;
     scale_zeros11 <= scale_zeros;
-    rho11 <= rho10;
     gain_exp11 <= gain_exp10;
     sel11 <= sel10;
     layer11 <= layer10;
     mu11 <= mu10;
-    x_shift11 <= x_shift10;
   end
 
   // OUTPUT MANTISSA AND SHIFT
@@ -498,8 +503,6 @@ module kt_sme_gain
                                        : scale11[KtScaleW-1:0];
   assign out_shift = (shift_sum > (GainExpW + 2)'(127)) ? 8'sd127
                    : (shift_sum < -(GainExpW + 2)'(128)) ? -8'sd128 : KtShiftW'(shift_sum);
-  assign out_rho = rho11;
-  assign out_x_shift = x_shift11;
 
   logic unused_recip_valid;
   assign unused_recip_valid = recip_valid;
