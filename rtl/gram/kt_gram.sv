@@ -316,6 +316,7 @@ module kt_gram
   end
 
   // DATAPATH
+  gram_token_t next_token;
   gram_token_t sum_token;
   gram_acc_t [Groups-1:0] sum_value;
   logic [Groups-1:0][5:0] sum_bits;
@@ -335,6 +336,7 @@ module kt_gram
       .issue_token(issue_token),
       .issue_left (issue_left),
       .issue_right(issue_right),
+      .next_token (next_token),
       .sum_token  (sum_token),
       .sum_value  (sum_value),
       .sum_bits   (sum_bits),
@@ -342,7 +344,7 @@ module kt_gram
   );
 
   logic store_write_en;
-  logic [GramStoreAddrW-1:0] store_write_addr;
+  logic [GramStoreParts-1:0][GramStoreAddrW-1:0] store_write_addr;
   gram_acc_t [GramCols-1:0] store_write_data;
   logic store_read_en;
   logic [GramStoreAddrW-1:0] store_read_addr;
@@ -353,6 +355,7 @@ module kt_gram
   ) u_scale (
       .clk           (clk),
       .rst_n         (rst_n),
+      .next_token    (next_token),
       .sum_token     (sum_token),
       .sum_value     (sum_value),
       .sum_bits      (sum_bits),
@@ -371,18 +374,28 @@ module kt_gram
       .done_mf_exp   (done_mf_exp)
   );
 
-  kt_ram_1r1w #(
-      .WIDTH($bits(gram_acc_t) * GramCols),
-      .DEPTH(GramStoreDepth)
-  ) u_store (
-      .clk    (clk),
-      .rd_en  (store_read_en),
-      .rd_addr(store_read_addr),
-      .rd_data(store_read_data),
-      .wr_en  (store_write_en),
-      .wr_addr(store_write_addr),
-      .wr_data(store_write_data)
-  );
+  // The store is split by columns so that each part takes its own copy of
+  // the write address. Every part still fills whole 64-bit macros.
+  localparam int PartCols = GramCols / GramStoreParts;
+
+  for (genvar part = 0; part < GramStoreParts; part++) begin : g_store
+    gram_acc_t [PartCols-1:0] part_read_data;
+
+    kt_ram_1r1w #(
+        .WIDTH($bits(gram_acc_t) * PartCols),
+        .DEPTH(GramStoreDepth)
+    ) u_store (
+        .clk    (clk),
+        .rd_en  (store_read_en),
+        .rd_addr(store_read_addr),
+        .rd_data(part_read_data),
+        .wr_en  (store_write_en),
+        .wr_addr(store_write_addr[part]),
+        .wr_data(store_write_data[part*PartCols+:PartCols])
+    );
+
+    assign store_read_data[part*PartCols+:PartCols] = part_read_data;
+  end
 
   kt_gram_rows u_rows (
       .clk           (clk),

@@ -23,6 +23,7 @@ module kt_gram_array
     input logic        [Groups-1:0][GramSelW-1:0] issue_right,
 
     // SUMS, one product per slot
+    output gram_token_t                   next_token,  // sum_token of the next cycle
     output gram_token_t                   sum_token,
     output gram_acc_t   [Groups-1:0]      sum_value,
     output logic        [Groups-1:0][5:0] sum_bits,    // nbits(fold()) of the larger part
@@ -251,6 +252,7 @@ module kt_gram_array
     end
   end
 
-  assign sum_token = token[6];
+  assign next_token = token[5];
+  assign sum_token  = token[6];
 
 endmodule

@@ -11,6 +11,7 @@ package kt_gram_pkg;
   localparam int GramStoreDepth = GramBanks * GramLines;
   localparam int GramStoreAddrW = $clog2(GramStoreDepth);
   localparam int GramLineW = $clog2(GramLines);
+  localparam int GramStoreParts = 4;  // column groups of the store, one address copy each
   localparam int GramSelW = 5;  // right operand: H layer 0 to 15, y symbol 16 to 27
   localparam int GramShiftW = 6;
   localparam int GramZW = 20;  // rounding intermediate, clamped

@@ -12,6 +12,7 @@ module kt_gram_scale
     // ARRAY SUMS
     // the operand bank of the token is spent in the array
     /* verilator lint_off UNUSEDSIGNAL */
+    input gram_token_t                   next_token,
     input gram_token_t                   sum_token,
     /* verilator lint_on UNUSEDSIGNAL */
     input gram_acc_t   [Groups-1:0]      sum_value,
@@ -23,8 +24,8 @@ module kt_gram_scale
     input logic         [GramBanks-1:0][37:0] bank_nq,
 
     // RESULT STORE WRITE
-    output logic                           store_en,
-    output logic      [GramStoreAddrW-1:0] store_addr,
+    output logic                                           store_en,
+    output logic        [GramStoreParts-1:0][GramStoreAddrW-1:0] store_addr,
     output gram_acc_t [      GramCols-1:0] store_data,
 
     // EXPONENTS OF A FINISHED SUBCARRIER
@@ -82,9 +83,22 @@ module kt_gram_scale
     end
   end
 
-  assign line_index = (sum_token.kind == GRAM_MF) ? 5'(GramMfLine) + 5'(sum_token.line) : 5'(sum_token.line);
+  // The write address is formed a cycle early from the next token, in one
+  // register per store part. The copies keep each address net at a few macro
+  // pins, and the keep attribute stops synthesis from merging them.
+  assign line_index = (next_token.kind == GRAM_MF) ? 5'(GramMfLine) + 5'(next_token.line)
+                                                   : 5'(next_token.line);
   assign store_en = sum_token.valid && sum_token.line_last && (sum_token.kind != GRAM_DIAG);
-  assign store_addr = GramStoreAddrW'(sum_token.bank * GramLines) + GramStoreAddrW'(line_index);
+
+  for (genvar part = 0; part < GramStoreParts; part++) begin : g_store_addr
+    (* keep *) logic [GramStoreAddrW-1:0] addr_copy;
+
+    always_ff @(posedge clk) begin
+      addr_copy <= GramStoreAddrW'(next_token.bank * GramLines) + GramStoreAddrW'(line_index);
+    end
+
+    assign store_addr[part] = addr_copy;
+  end
 
   // DIAGONAL AND MATCHED-FILTER MAGNITUDES
   logic signed [KtAccW-1:0] diag_value[KtMaxLayers];
