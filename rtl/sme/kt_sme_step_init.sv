@@ -118,33 +118,45 @@ module kt_sme_step_init
     end
   end
 
-  logic [SW+1:0] part3[4];
+  // The 16 terms meet in one adder level per stage. The clamp only looks at
+  // the carries above SW, so it shares the stage of the last level.
+  logic [SW:0] pair3[8];
 
   always_ff @(posedge clk) begin
-    for (int p = 0; p < 4; p++) begin
-      part3[p] <= ((SW + 2)'(term2[4*p]) + (SW + 2)'(term2[4*p+1]))
-          + ((SW + 2)'(term2[4*p+2]) + (SW + 2)'(term2[4*p+3]));
+    for (int p = 0; p < 8; p++) begin
+      pair3[p] <= (SW + 1)'(term2[2*p]) + (SW + 1)'(term2[2*p+1]);
     end
   end
 
-  logic [SW+3:0] sum4;
+  logic [SW+1:0] quad4[4];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 4; p++) begin
+      quad4[p] <= (SW + 2)'(pair3[2*p]) + (SW + 2)'(pair3[2*p+1]);
+    end
+  end
+
+  logic [SW+2:0] half5[2];
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < 2; p++) begin
+      half5[p] <= (SW + 3)'(quad4[2*p]) + (SW + 3)'(quad4[2*p+1]);
+    end
+  end
+
   logic [SW+3:0] sum_all;
+  logic [SW-1:0] sum6;
 
-  assign sum_all = ((SW + 4)'(part3[0]) + (SW + 4)'(part3[1]))
-      + ((SW + 4)'(part3[2]) + (SW + 4)'(part3[3]));
-
-  always_ff @(posedge clk) begin
-    sum4 <= sum_all;
-  end
-
-  // The clamp takes its own stage, which also meets the reciprocal.
-  logic [SW-1:0] sum5;
+  assign sum_all = (SW + 4)'(half5[0]) + (SW + 4)'(half5[1]);
 
   always_ff @(posedge clk) begin
-    sum5 <= (sum4 > (SW + 4)'(SMax)) ? SMax : SW'(sum4);
+    sum6 <= (sum_all > (SW + 4)'(SMax)) ? SMax : SW'(sum_all);
   end
 
-  // diagonal reciprocal, five cycles, so it meets S_i one stage after the sum
+  // diagonal reciprocal, five cycles and one register, so it meets S_i
+  logic recip_valid;
+  logic [KtLayerW+QW-1:0] recip_tag;
+  logic [RecipW-1:0] recip_out;
   logic ra_valid;
   logic [KtLayerW+QW-1:0] ra_tag;
   logic [RecipW-1:0] ra;
@@ -158,10 +170,20 @@ module kt_sme_step_init
       .in_valid (feed_valid),
       .in_tag   ({feed_layer, diag_bits}),
       .in_data  (normalize(FW'(diag), diag_bits)),
-      .out_valid(ra_valid),
-      .out_tag  (ra_tag),
-      .out_data (ra)
+      .out_valid(recip_valid),
+      .out_tag  (recip_tag),
+      .out_data (recip_out)
   );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ra_valid <= 1'b0;
+    end else begin
+      ra_valid <= recip_valid;
+    end
+    ra_tag <= recip_tag;
+    ra <= recip_out;
+  end
 
   logic [SW-1:0] s_value[Layers];
   logic [RecipW-1:0] ra_value[Layers];
@@ -170,7 +192,7 @@ module kt_sme_step_init
 
   always_ff @(posedge clk) begin
     if (ra_valid) begin
-      s_value[ra_tag[KtLayerW+QW-1:QW]] <= sum5;
+      s_value[ra_tag[KtLayerW+QW-1:QW]] <= sum6;
       ra_value[ra_tag[KtLayerW+QW-1:QW]] <= ra;
       qa_value[ra_tag[KtLayerW+QW-1:QW]] <= ra_tag[QW-1:0];
     end
@@ -194,7 +216,7 @@ module kt_sme_step_init
       f1 <= ra_valid;
     end
     ra_square1 <= (2 * RecipW)'(ra) * (2 * RecipW)'(ra);
-    s_f1 <= sum5;
+    s_f1 <= sum6;
     qa_f1 <= ra_tag[QW-1:0];
   end
 
