@@ -289,17 +289,35 @@ module kt_sme_step_init
   end
 
   // reciprocal of F
+  // The bit count and the normalization of F take a stage each, so the
+  // reciprocal starts two cycles after the last term has been added.
   logic norm_ready;
   logic norm_issued;
+  logic [1:0] norm_settled;
   logic [QW-1:0] norm_bits;
+  logic [QW-1:0] norm_tag;
+  logic [RecipW-1:0] norm_operand;
   logic [QW-1:0] qf;
   logic gf_valid;
   logic [RecipW-1:0] gf_out;
   logic [RecipW-1:0] gf;
   logic [QW-1:0] gf_tag;
 
-  assign norm_ready = state == InitNorm && summed == CountW'(layers) && !norm_issued;
-  assign norm_bits = count_bits(norm_f);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      norm_settled <= '0;
+    end else begin
+      norm_settled <= {norm_settled[0], state == InitNorm && summed == CountW'(layers)};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    norm_bits <= count_bits(norm_f);
+    norm_tag <= norm_bits;
+    norm_operand <= normalize(norm_f, norm_bits);
+  end
+
+  assign norm_ready = state == InitNorm && norm_settled[1] && !norm_issued;
 
   kt_recip #(
       .TAG_WIDTH(QW)
@@ -308,8 +326,8 @@ module kt_sme_step_init
       .rst_n    (rst_n),
       .en       (1'b1),
       .in_valid (norm_ready),
-      .in_tag   (norm_bits),
-      .in_data  (normalize(norm_f, norm_bits)),
+      .in_tag   (norm_tag),
+      .in_data  (norm_operand),
       .out_valid(gf_valid),
       .out_tag  (gf_tag),
       .out_data (gf_out)
