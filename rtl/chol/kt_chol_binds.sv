@@ -55,6 +55,8 @@ bind kt_chol_core kt_chol_core_chk #(
     .factor_ctx   (factor_ctx),
     .factor_index (factor_index),
     .subst_in     (acc_valid && acc_tag.step == KT_STEP_SUBST),
+    .subst_rk     (acc_tag.rk),
+    .subst_rk_copy(acc_rk),
     .subst_done   (subst_done),
     .subst_ctx    (subst_ctx),
     .subst_index  (m_wr_addr[IdxW-1:0]),

@@ -542,6 +542,7 @@ module kt_chol_core
   kt_chol_tag_t issue_tag;
   logic acc_valid;
   kt_chol_tag_t acc_tag;
+  logic [Lanes-1:0][RkW-1:0] acc_rk;
   kt_cacc_t [Lanes-1:0] acc;
 
   always_ff @(posedge clk) begin
@@ -572,6 +573,7 @@ module kt_chol_core
       .a_word   (a_word),
       .out_valid(acc_valid),
       .out_tag  (acc_tag),
+      .out_rk   (acc_rk),
       .out_acc  (acc)
   );
 
@@ -599,6 +601,7 @@ module kt_chol_core
       .rst_n     (rst_n),
       .in_valid  (acc_valid && acc_tag.step == KT_STEP_SUBST),
       .in_tag    (acc_tag),
+      .in_rk     (acc_rk),
       .in_acc    (acc),
       .m_wr_en   (m_wr_en),
       .m_wr_addr (m_wr_addr),

@@ -15,6 +15,7 @@ module kt_chol_mac
     input  kt_cm18_t     [Lanes-1:0] a_word,     // row j of A'
     output logic                     out_valid,
     output kt_chol_tag_t             out_tag,
+    output logic [Lanes-1:0][RkW-1:0] out_rk,    // copies of out_tag.rk, one per lane
     output kt_cacc_t     [Lanes-1:0] out_acc
 );
 
@@ -319,6 +320,20 @@ module kt_chol_mac
       end
       out_tag <= low_tag;
     end
+  end
+
+  // The substitution tail multiplies every lane by r 2^k. Each lane gets its
+  // own copy of the register, and keep stops synthesis from merging them.
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_rk
+    (* keep *) logic [RkW-1:0] rk_copy;
+
+    always_ff @(posedge clk) begin
+      if (low_valid) begin
+        rk_copy <= low_tag.rk;
+      end
+    end
+
+    assign out_rk[lane] = rk_copy;
   end
 
 endmodule

@@ -6,6 +6,7 @@ module kt_chol_subst
     input  logic                        rst_n,
     input  logic                        in_valid,
     input  kt_chol_tag_t                in_tag,
+    input  logic [Lanes-1:0][RkW-1:0]   in_rk,  // in_tag.rk, one copy per lane
     input  kt_cacc_t     [   Lanes-1:0] in_acc,
     output logic                        m_wr_en,
     output logic         [CtxAddrW-1:0] m_wr_addr,
@@ -50,9 +51,9 @@ module kt_chol_subst
         sum[0] = SW'(in_acc[lane].i >>> FractionShift);
         sum[1] = SW'(in_acc[lane].q >>> FractionShift);
         for (int part = 0; part < 2; part++) begin
-          part1[lane][part][0] <= sum[part] * $signed({1'b0, in_tag.rk[SliceW-1:0]});
-          part1[lane][part][1] <= sum[part] * $signed({1'b0, in_tag.rk[2*SliceW-1:SliceW]});
-          part1[lane][part][2] <= sum[part] * $signed({1'b0, in_tag.rk[RkW-1:2*SliceW]});
+          part1[lane][part][0] <= sum[part] * $signed({1'b0, in_rk[lane][SliceW-1:0]});
+          part1[lane][part][1] <= sum[part] * $signed({1'b0, in_rk[lane][2*SliceW-1:SliceW]});
+          part1[lane][part][2] <= sum[part] * $signed({1'b0, in_rk[lane][RkW-1:2*SliceW]});
         end
       end
       tag1 <= in_tag;
