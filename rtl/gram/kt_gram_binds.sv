@@ -22,5 +22,8 @@ bind kt_gram kt_gram_chk u_gram_chk (
     .bank_take   (bank_take),
     .bank_release(bank_release),
     .queue_push  (u_rows.queue_push),
-    .queue_ready (u_rows.queue_ready)
+    .queue_ready (u_rows.queue_ready),
+    .store_en    (store_write_en),
+    .store_addr  (store_write_addr),
+    .sum_token   (sum_token)
 );

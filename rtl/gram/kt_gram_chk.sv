@@ -31,7 +31,15 @@ module kt_gram_chk
     input logic [GramBanks-1:0] bank_take,
     input logic [GramBanks-1:0] bank_release,
     input logic                 queue_push,
-    input logic                 queue_ready
+    input logic                 queue_ready,
+
+    // RESULT STORE WRITE
+    input logic                                        store_en,
+    input logic [GramStoreParts-1:0][GramStoreAddrW-1:0] store_addr,
+    // only the bank, kind and line of the token set the address
+    /* verilator lint_off UNUSEDSIGNAL */
+    input gram_token_t                                 sum_token
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   default clocking @(posedge clk);
@@ -154,6 +162,17 @@ module kt_gram_chk
 
   a_queue_room :
   assert property (queue_push |-> queue_ready);
+
+  // STORE ADDRESS COPIES
+  // Each part's address, formed a cycle early, is the line of the token it writes.
+  logic [GramStoreAddrW-1:0] token_addr;
+
+  assign token_addr = GramStoreAddrW'(sum_token.bank * GramLines)
+      + GramStoreAddrW'((sum_token.kind == GRAM_MF) ? 5'(GramMfLine) + 5'(sum_token.line)
+                                                   : 5'(sum_token.line));
+
+  a_store_addr_copies :
+  assert property (store_en |-> store_addr == {GramStoreParts{token_addr}});
 
   // COVERAGE
   c_back_to_back :
