@@ -45,6 +45,8 @@ module kt_sme_step_load
   logic [4:0] row_layers;
   logic [CountW-1:0] pass_row;
   logic pass_write;
+  logic [KtLayerW-1:0] write_row;
+  logic write_sel;
   logic signed [ExpW-1:0] pass_exp;
   kt_row_t pass_data;
 
@@ -60,13 +62,13 @@ module kt_sme_step_load
         state[s] <= SlotFree;
       end else if (release_valid && release_slot == 1'(s)) begin
         state[s] <= SlotFree;
+      end else if (init_done && write_sel == 1'(s)) begin
+        state[s] <= SlotFull;
       end else if (load_sel == 1'(s)) begin
         if (accept && req.last) begin
           state[s] <= SlotInit;
         end else if (accept) begin
           state[s] <= SlotLoading;
-        end else if (init_done) begin
-          state[s] <= SlotFull;
         end
       end
     end
@@ -76,7 +78,7 @@ module kt_sme_step_load
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       load_sel <= 1'b0;
-    end else if (init_done) begin
+    end else if (pass_end) begin
       load_sel <= !load_sel;
     end
   end
@@ -112,8 +114,8 @@ module kt_sme_step_load
         diff[l] <= DiffW'(row_info.gram.layer_exp[l]) - DiffW'(row_info.base_layer_exp[l]);
       end
     end
-    if (init_state == InitPass && pass_row == CountW'(layers) - CountW'(1)) begin
-      slot_info[load_sel].ze <= pass_exp;
+    if (init_done) begin
+      slot_info[write_sel].ze <= pass_exp;
     end
   end
 
@@ -151,11 +153,11 @@ module kt_sme_step_load
     end
     if (pass_write) begin
       for (int j = 0; j < Layers; j++) begin
-        if (j >= int'(pass_row)) begin
-          z_mat[load_sel][pass_row[KtLayerW-1:0]][j] <= pass_data[j];
+        if (j >= int'(write_row)) begin
+          z_mat[write_sel][write_row][j] <= pass_data[j];
         end
-        if (j > int'(pass_row)) begin
-          z_mat[load_sel][j][pass_row[KtLayerW-1:0]] <= conj18(pass_data[j]);
+        if (j > int'(write_row)) begin
+          z_mat[write_sel][j][write_row] <= conj18(pass_data[j]);
         end
       end
     end
@@ -273,8 +275,13 @@ module kt_sme_step_load
   logic [CountW-1:0] wait_count;
   logic signed [ExpW-1:0] shared;  // sz
 
-  assign pass_write = init_state == InitPass;
-  assign init_done = init_state == InitPass && pass_row == CountW'(layers) - CountW'(1);
+  logic pass_read;
+  logic pass_end;
+  logic write_last;
+
+  assign pass_read = init_state == InitPass;
+  assign pass_end = pass_read && pass_row == CountW'(layers) - CountW'(1);
+  assign init_done = pass_write && write_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -298,7 +305,7 @@ module kt_sme_step_load
         end
         InitPass: begin
           pass_row <= pass_row + 1'b1;
-          if (init_done) begin
+          if (pass_end) begin
             init_state <= InitIdle;
           end
         end
@@ -308,33 +315,62 @@ module kt_sme_step_load
   end
 
   // PASS
-  // One row of Z per cycle: the base rows aligned to w, or the diagonal of
-  // the initializer.
+  // One row of Z per cycle, in two stages. The first takes the row and its
+  // shift amounts, the second rounds and writes them. The load moves on to
+  // the other slot after the first stage of the last row. The request
+  // constants that the second stage reads can change only at the end of
+  // the next cycle, when the first row of a new request is taken.
+  localparam int AmountW = ExpW + 2;
+
+  logic [KtLayerW-1:0] read_row;
+  kt_row_t write_raw;
+  logic signed [AmountW-1:0] write_shift[Layers];
+  logic [40:0] write_c;
+  logic signed [AmountW-1:0] write_c_shift;
+
   assign shared = approx ? ExpW'(init_lz) - ExpW'(17) : ExpW'(lz_max) - ExpW'(17);
   assign pass_exp = approx ? shared : (lz_any ? ExpW'(base_exp) + shared + channel_shift : '0);
+  assign read_row = pass_row[KtLayerW-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_write <= 1'b0;
+    end else begin
+      pass_write <= pass_read;
+    end
+  end
+
+  // a left shift past 20 leaves nothing inside 18 bits
+  always_ff @(posedge clk) begin
+    if (pass_read) begin
+      write_row <= read_row;
+      write_sel <= load_sel;
+      write_last <= pass_end;
+      write_raw <= z_mat[load_sel][read_row];
+      for (int j = 0; j < Layers; j++) begin
+        logic signed [AmountW-1:0] shift;
+        shift = AmountW'(shared) - AmountW'(diff[read_row]) - AmountW'(diff[j]);
+        write_shift[j] <= (shift < -AmountW'(20)) ? -AmountW'(20) : shift;
+      end
+      write_c <= c_value[read_row];
+      write_c_shift <= AmountW'(shared) - AmountW'(v_value[read_row]);
+    end
+  end
 
   always_comb begin
+    wide_t rounded;
+    rounded = round_shift(wide_t'({1'b0, write_c}), int'(write_c_shift));
     for (int j = 0; j < Layers; j++) begin
-      kt_cm18_t raw;
-      int shift;
-      wide_t rounded;
-      raw = z_mat[load_sel][pass_row[KtLayerW-1:0]][j];
-      shift = int'(shared) - int'(diff[pass_row[KtLayerW-1:0]]) - int'(diff[j]);
-      rounded = round_shift(wide_t'({1'b0, c_value[j]}), int'(shared) - int'(v_value[j]));
       pass_data[j] = '0;
       if (j >= int'(layers)) begin
         pass_data[j] = '0;
       end else if (approx) begin
-        if (j == int'(pass_row)) begin
+        if (j == int'(write_row)) begin
           pass_data[j].i = (rounded > wide_t'(MantMax)) ? KtMantW'(MantMax) : KtMantW'(rounded);
         end
       end else if (lz_any) begin
-        // a left shift past 20 leaves nothing inside 18 bits
-        if (shift < -20) begin
-          shift = -20;
-        end
-        pass_data[j].i = sat_mant(round_shift(wide_t'(raw.i), shift));
-        pass_data[j].q = sat_mant(round_shift(wide_t'(raw.q), shift));
+        pass_data[j].i = sat_mant(round_shift(wide_t'(write_raw[j].i), int'(write_shift[j])));
+        pass_data[j].q = sat_mant(round_shift(wide_t'(write_raw[j].q), int'(write_shift[j])));
       end
     end
   end
