@@ -24,6 +24,7 @@ module kt_demap_lane
   localparam int VW = 33;
   localparam int WW = KtScaleW + PairW;
   localparam int SliceW = 11;  // v in three slices, the lower two unsigned
+  localparam int WeightLowW = 11;  // cm (a0 - a1) / 2 in two halves, the lower unsigned
   localparam int ProdW = VW + WW;
   localparam int RoundW = 10;  // before the final halving, saturating
   localparam int MaxLeft = 9;
@@ -240,7 +241,8 @@ module kt_demap_lane
 
       logic signed [KtMuW+PairW:0] mu_sum4;
       logic signed [WW-1:0] weight4;
-      logic signed [VW-1:0] distance5;
+      (* keep *) logic signed [VW-1:0] distance5;
+      (* keep *) logic signed [VW-1:0] distance5_copy;
       logic signed [WW-1:0] weight5;
       part_t part6[3];
       logic signed [ProdW-1:0] product7;
@@ -262,15 +264,32 @@ module kt_demap_lane
       // v / 2 = kx - 256 mu16 (a0 + a1) / 2
       always_ff @(posedge clk) begin
         distance5 <= VW'(kx4) - (VW'(mu_sum4) <<< 8);
+        distance5_copy <= VW'(kx4) - (VW'(mu_sum4) <<< 8);
         weight5   <= weight4;
       end
 
       // (a0 - a1) v cm / 4 as three partial products, because a 17 x 21 product is too slow for
-      // one stage at the slow corner
+      // one stage at the slow corner. Each slice of v is taken from two register copies, one
+      // per half of the weight, so that no distance bit drives a whole row of the products.
+      logic signed [SliceW:0] slice[3];
+      logic signed [SliceW:0] slice_copy[3];
+      logic signed [WeightLowW:0] weight_low;
+      logic signed [WW-WeightLowW-1:0] weight_high;
+
+      assign slice[0] = $signed({1'b0, distance5[SliceW-1:0]});
+      assign slice[1] = $signed({1'b0, distance5[2*SliceW-1:SliceW]});
+      assign slice[2] = $signed(distance5[VW-1:2*SliceW]);
+      assign slice_copy[0] = $signed({1'b0, distance5_copy[SliceW-1:0]});
+      assign slice_copy[1] = $signed({1'b0, distance5_copy[2*SliceW-1:SliceW]});
+      assign slice_copy[2] = $signed(distance5_copy[VW-1:2*SliceW]);
+      assign weight_low = $signed({1'b0, weight5[WeightLowW-1:0]});
+      assign weight_high = weight5[WW-1:WeightLowW];
+
       always_ff @(posedge clk) begin
-        part6[0] <= $signed({1'b0, distance5[SliceW-1:0]}) * weight5;
-        part6[1] <= $signed({1'b0, distance5[2*SliceW-1:SliceW]}) * weight5;
-        part6[2] <= $signed(distance5[VW-1:2*SliceW]) * weight5;
+        for (int s = 0; s < 3; s++) begin
+          part6[s] <= part_t'(slice[s] * weight_low)
+              + (part_t'(slice_copy[s] * weight_high) <<< WeightLowW);
+        end
       end
 
       always_ff @(posedge clk) begin
