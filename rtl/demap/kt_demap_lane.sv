@@ -278,10 +278,10 @@ module kt_demap_lane
 
       assign slice[0] = $signed({1'b0, distance5[SliceW-1:0]});
       assign slice[1] = $signed({1'b0, distance5[2*SliceW-1:SliceW]});
-      assign slice[2] = $signed(distance5[VW-1:2*SliceW]);
+      assign slice[2] = (SliceW + 1)'($signed(distance5[VW-1:2*SliceW]));
       assign slice_copy[0] = $signed({1'b0, distance5_copy[SliceW-1:0]});
       assign slice_copy[1] = $signed({1'b0, distance5_copy[2*SliceW-1:SliceW]});
-      assign slice_copy[2] = $signed(distance5_copy[VW-1:2*SliceW]);
+      assign slice_copy[2] = (SliceW + 1)'($signed(distance5_copy[VW-1:2*SliceW]));
       assign weight_low = $signed({1'b0, weight5[WeightLowW-1:0]});
       assign weight_high = weight5[WW-1:WeightLowW];
 

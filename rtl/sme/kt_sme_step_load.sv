@@ -44,7 +44,10 @@ module kt_sme_step_load
   kt_step_req_t row_info;
   logic [4:0] row_layers;
   logic [CountW-1:0] pass_row;
+  logic pass_read;
+  logic pass_end;
   logic pass_write;
+  logic write_last;
   logic [KtLayerW-1:0] write_row;
   logic write_sel;
   logic signed [ExpW-1:0] pass_exp;
@@ -274,10 +277,6 @@ module kt_sme_step_load
   // INIT SEQUENCE
   logic [CountW-1:0] wait_count;
   logic signed [ExpW-1:0] shared;  // sz
-
-  logic pass_read;
-  logic pass_end;
-  logic write_last;
 
   assign pass_read = init_state == InitPass;
   assign pass_end = pass_read && pass_row == CountW'(layers) - CountW'(1);
