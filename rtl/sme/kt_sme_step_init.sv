@@ -342,14 +342,35 @@ module kt_sme_step_init
 
   // ENTRIES
   // Per layer: the reciprocal of S_i for Initialization 2, then one
-  // product, and for alpha^opt a second one by U.
+  // product, and for alpha^opt a second one by U. S_i is read and counted
+  // in one stage and normalized in the next, ahead of the reciprocal.
   logic entry_valid;
   logic [KtLayerW-1:0] entry_layer;
-  logic [QW-1:0] s_bits;
+  logic [1:0] row_valid;
+  logic [KtLayerW-1:0] row_layer[2];
+  logic [SW-1:0] row_norm;
+  logic [QW-1:0] row_bits[2];
+  logic [RecipW-1:0] row_operand;
 
   assign entry_valid = state == InitEntries && feed < CountW'(layers);
   assign entry_layer = feed[KtLayerW-1:0];
-  assign s_bits = count_bits(FW'(s_value[entry_layer]));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_valid <= '0;
+    end else begin
+      row_valid <= {row_valid[0], entry_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row_layer[0] <= entry_layer;
+    row_norm <= s_value[entry_layer];
+    row_bits[0] <= count_bits(FW'(s_value[entry_layer]));
+    row_layer[1] <= row_layer[0];
+    row_bits[1] <= row_bits[0];
+    row_operand <= normalize(FW'(row_norm), row_bits[0]);
+  end
 
   logic gs_valid;
   logic [KtLayerW+QW-1:0] gs_tag;
@@ -361,9 +382,9 @@ module kt_sme_step_init
       .clk      (clk),
       .rst_n    (rst_n),
       .en       (1'b1),
-      .in_valid (entry_valid),
-      .in_tag   ({entry_layer, s_bits}),
-      .in_data  (normalize(FW'(s_value[entry_layer]), s_bits)),
+      .in_valid (row_valid[1]),
+      .in_tag   ({row_layer[1], row_bits[1]}),
+      .in_data  (row_operand),
       .out_valid(gs_valid),
       .out_tag  (gs_tag),
       .out_data (gs)

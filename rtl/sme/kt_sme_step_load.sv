@@ -323,7 +323,9 @@ module kt_sme_step_load
 
   logic [KtLayerW-1:0] read_row;
   kt_row_t write_raw;
-  logic signed [AmountW-1:0] write_shift[Layers];
+  // one copy of each shift amount per component, for the fan-out
+  (* keep *) logic signed [AmountW-1:0] write_shift[Layers];
+  (* keep *) logic signed [AmountW-1:0] write_shift_q[Layers];
   logic [40:0] write_c;
   logic signed [AmountW-1:0] write_c_shift;
 
@@ -350,6 +352,7 @@ module kt_sme_step_load
         logic signed [AmountW-1:0] shift;
         shift = AmountW'(shared) - AmountW'(diff[read_row]) - AmountW'(diff[j]);
         write_shift[j] <= (shift < -AmountW'(20)) ? -AmountW'(20) : shift;
+        write_shift_q[j] <= (shift < -AmountW'(20)) ? -AmountW'(20) : shift;
       end
       write_c <= c_value[read_row];
       write_c_shift <= AmountW'(shared) - AmountW'(v_value[read_row]);
@@ -369,7 +372,7 @@ module kt_sme_step_load
         end
       end else if (lz_any) begin
         pass_data[j].i = sat_mant(round_shift(wide_t'(write_raw[j].i), int'(write_shift[j])));
-        pass_data[j].q = sat_mant(round_shift(wide_t'(write_raw[j].q), int'(write_shift[j])));
+        pass_data[j].q = sat_mant(round_shift(wide_t'(write_raw[j].q), int'(write_shift_q[j])));
       end
     end
   end
