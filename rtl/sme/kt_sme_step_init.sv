@@ -118,45 +118,72 @@ module kt_sme_step_init
     end
   end
 
-  // The 16 terms meet in one adder level per stage. The clamp only looks at
-  // the carries above SW, so it shares the stage of the last level.
-  logic [SW:0] pair3[8];
+  // The 16 terms are reduced in carry-save form, three full adders per
+  // term and no carry chain. The final sum takes two stages, the lower half
+  // first, so no carry runs over more than half the word at any speed of
+  // adder that synthesis picks. The clamp looks at the bits above SW only.
+  // 16 terms below 2^SW cannot carry out of SumW bits.
+  localparam int SumW = SW + 4;
+  localparam int LowW = SumW / 2;
 
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < 8; p++) begin
-      pair3[p] <= (SW + 1)'(term2[2*p]) + (SW + 1)'(term2[2*p+1]);
+  typedef logic [SumW-1:0] sum_word_t;
+
+  function automatic sum_word_t [1:0] add3(sum_word_t a, sum_word_t b, sum_word_t c);
+    sum_word_t [1:0] result;
+    result[0] = a ^ b ^ c;
+    result[1] = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
+
+  function automatic sum_word_t [1:0] add4(sum_word_t a, sum_word_t b, sum_word_t c, sum_word_t d);
+    sum_word_t [1:0] first;
+    first = add3(a, b, c);
+    return add3(first[0], first[1], d);
+  endfunction
+
+  sum_word_t [7:0] level1;
+  sum_word_t [3:0] level2;
+  sum_word_t [1:0] level3;
+
+  always_comb begin
+    for (int g = 0; g < 4; g++) begin
+      level1[2*g+:2] = add4(SumW'(term2[4*g]), SumW'(term2[4*g+1]), SumW'(term2[4*g+2]),
+                            SumW'(term2[4*g+3]));
     end
-  end
-
-  logic [SW+1:0] quad4[4];
-
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < 4; p++) begin
-      quad4[p] <= (SW + 2)'(pair3[2*p]) + (SW + 2)'(pair3[2*p+1]);
+    for (int g = 0; g < 2; g++) begin
+      level2[2*g+:2] = add4(level1[4*g], level1[4*g+1], level1[4*g+2], level1[4*g+3]);
     end
+    level3 = add4(level2[0], level2[1], level2[2], level2[3]);
   end
 
-  logic [SW+2:0] half5[2];
+  sum_word_t saved3;
+  sum_word_t carried3;
 
   always_ff @(posedge clk) begin
-    for (int p = 0; p < 2; p++) begin
-      half5[p] <= (SW + 3)'(quad4[2*p]) + (SW + 3)'(quad4[2*p+1]);
-    end
+    saved3 <= level3[0];
+    carried3 <= level3[1];
   end
 
-  logic [SW+3:0] sum_all;
-  logic [SW-1:0] sum6;
-
-  assign sum_all = (SW + 4)'(half5[0]) + (SW + 4)'(half5[1]);
+  logic [LowW:0] low4;
+  logic [SumW-LowW-1:0] high_saved4;
+  logic [SumW-LowW-1:0] high_carried4;
 
   always_ff @(posedge clk) begin
-    sum6 <= (sum_all > (SW + 4)'(SMax)) ? SMax : SW'(sum_all);
+    low4 <= (LowW + 1)'(saved3[LowW-1:0]) + (LowW + 1)'(carried3[LowW-1:0]);
+    high_saved4 <= saved3[SumW-1:LowW];
+    high_carried4 <= carried3[SumW-1:LowW];
   end
 
-  // diagonal reciprocal, five cycles and one register, so it meets S_i
-  logic recip_valid;
-  logic [KtLayerW+QW-1:0] recip_tag;
-  logic [RecipW-1:0] recip_out;
+  sum_word_t sum_all;
+  logic [SW-1:0] sum5;
+
+  assign sum_all = {high_saved4 + high_carried4 + (SumW - LowW)'(low4[LowW]), low4[LowW-1:0]};
+
+  always_ff @(posedge clk) begin
+    sum5 <= (sum_all > SumW'(SMax)) ? SMax : SW'(sum_all);
+  end
+
+  // diagonal reciprocal, five cycles, so it meets S_i as it leaves the sum
   logic ra_valid;
   logic [KtLayerW+QW-1:0] ra_tag;
   logic [RecipW-1:0] ra;
@@ -170,20 +197,10 @@ module kt_sme_step_init
       .in_valid (feed_valid),
       .in_tag   ({feed_layer, diag_bits}),
       .in_data  (normalize(FW'(diag), diag_bits)),
-      .out_valid(recip_valid),
-      .out_tag  (recip_tag),
-      .out_data (recip_out)
+      .out_valid(ra_valid),
+      .out_tag  (ra_tag),
+      .out_data (ra)
   );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ra_valid <= 1'b0;
-    end else begin
-      ra_valid <= recip_valid;
-    end
-    ra_tag <= recip_tag;
-    ra <= recip_out;
-  end
 
   logic [SW-1:0] s_value[Layers];
   logic [RecipW-1:0] ra_value[Layers];
@@ -192,7 +209,7 @@ module kt_sme_step_init
 
   always_ff @(posedge clk) begin
     if (ra_valid) begin
-      s_value[ra_tag[KtLayerW+QW-1:QW]] <= sum6;
+      s_value[ra_tag[KtLayerW+QW-1:QW]] <= sum5;
       ra_value[ra_tag[KtLayerW+QW-1:QW]] <= ra;
       qa_value[ra_tag[KtLayerW+QW-1:QW]] <= ra_tag[QW-1:0];
     end
@@ -216,7 +233,7 @@ module kt_sme_step_init
       f1 <= ra_valid;
     end
     ra_square1 <= (2 * RecipW)'(ra) * (2 * RecipW)'(ra);
-    s_f1 <= sum6;
+    s_f1 <= sum5;
     qa_f1 <= ra_tag[QW-1:0];
   end
 
