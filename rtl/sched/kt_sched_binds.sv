@@ -82,3 +82,16 @@ bind kt_sched_store kt_sched_store_chk u_store_chk (
     .step_row_pass (step_out.info.pass),
     .wr_en         (wr_en)
 );
+
+bind kt_sched_input kt_sched_input_chk #(
+    .WordW(WordW)
+) u_input_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .win_wr_en  (win_wr_en),
+    .win_wr_addr(win_wr_addr),
+    .own_addr   (own_addr),
+    .alloc_event(alloc_event),
+    .alloc_word (alloc_word),
+    .write_word (write_word)
+);

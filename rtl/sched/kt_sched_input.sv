@@ -116,9 +116,48 @@ module kt_sched_input
   end
 
   // WINDOW WRITE
+  // The write address comes straight from registers, because it reaches the
+  // address pins of every window macro. It is formed a cycle early from the
+  // next holding state: the first word of a subcarrier at alloc_word, any
+  // other at write_word. A first word is written only in an allocation, so
+  // the address equals that of the allocation whenever a word is written.
+  // The port and the next-word adder each have a copy of the register.
+  (* keep *) logic [WordW-1:0] port_addr;
+  (* keep *) logic [WordW-1:0] own_addr;
+  logic [1:0] beat_next;
+  logic start_next;
+  logic [WordW-1:0] alloc_next;
+  logic [WordW-1:0] write_next;
+  logic [WordW-1:0] addr_next;
+
+  always_comb begin
+    beat_next  = hold_beat;
+    start_next = hold_start;
+    if (gram.valid && gram.ready) begin
+      beat_next  = '0;
+      start_next = !open || close_event;
+    end else if (!hold_done && hold_valid && !hold_stall) begin
+      beat_next = hold_beat + 1'b1;
+    end
+  end
+
+  assign alloc_next = alloc_event ? ring_add(alloc_word, need_words) : alloc_word;
+  assign write_next = win_wr_en ? ring_add(own_addr, KtSchedSeqW'(1)) : write_word;
+  assign addr_next = (start_next && beat_next == '0) ? alloc_next : write_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_addr <= '0;
+      own_addr  <= '0;
+    end else begin
+      port_addr <= addr_next;
+      own_addr  <= addr_next;
+    end
+  end
+
   always_comb begin
     win_wr_en   = hold_valid && !hold_drop && !hold_stall;
-    win_wr_addr = alloc_event ? alloc_word : write_word;
+    win_wr_addr = port_addr;
     if (hold_start && hold_beat < 2'd2) begin
       win_wr_data = hold_beat[0] ? info_words[HalfW+:HalfW] : info_words[0+:HalfW];
     end else if (hold_beat == hold_beats && kt_sched_wide(hold_layers)) begin
@@ -143,11 +182,9 @@ module kt_sched_input
         open <= 1'b1;
         open_slot <= alloc_slot;
         open_tag <= hold_info.flags.tag;
-        alloc_word <= ring_add(alloc_word, need_words);
       end
-      if (win_wr_en) begin
-        write_word <= ring_add(win_wr_addr, KtSchedSeqW'(1));
-      end
+      alloc_word <= alloc_next;
+      write_word <= write_next;
     end
   end
 
