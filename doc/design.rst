@@ -168,12 +168,12 @@ Each read manager keeps 16 bursts outstanding, one ID each, and splits requests 
 Ingress and Gram array
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The tile buffers have three slots of three banks each, 1,152 channel beats and 864 sample beats in all. A 64-antenna tile above 8 layers takes two channel banks, and its first bank is freed once its half has been streamed, so 1.5 such tiles are in flight. The Gram array buffers a whole subcarrier in two operand banks and spends every cycle on Lanes/B products, each summed over all antennas in a pipelined adder tree. Three result banks let rounding and output of one subcarrier overlap accumulation of the next. It takes 33 cycles per subcarrier at (64, 8), 41 at (32, 16) and 82 at (64, 16) with 256 lanes, every lane busy (``make test-gram``).
+The tile buffers have three slots of three banks each, 1,152 channel beats and 864 sample beats in all. A 64-antenna tile above 8 layers takes two channel banks, and its first bank is freed once its half has been streamed, so 1.5 such tiles are in flight. The Gram array buffers a whole subcarrier in two operand banks and spends every cycle on Lanes/B products, each summed over all antennas in a pipelined adder tree. Three result banks let rounding and output of one subcarrier overlap accumulation of the next. The result store is split into four parts of four columns, and each part has its own register for the write address, which is formed one cycle ahead from the token that the adder tree is about to finish. It takes 33 cycles per subcarrier at (64, 8), 41 at (32, 16) and 82 at (64, 16) with 256 lanes, every lane busy (``make test-gram``).
 
 Scheduler
 ~~~~~~~~~
 
-The window is a ring of 288-bit words that holds each subcarrier as two information words and its A' and Y rows, 64 slots at up to 8 layers and 32 at 16. Even and odd words sit in two banks, so two of its three readers (the feed, the Cholesky request reader and the step reader) can read in the same cycle. Every slot gets one of three kinds when it is allocated. A counter that restarts at subcarrier 0 of the job gives the offset within the group of S subcarriers, and the base point is the one at offset floor(S/2).
+The window is a ring of 288-bit words that holds each subcarrier as two information words and its A' and Y rows, 64 slots at up to 8 layers and 32 at 16. Even and odd words sit in two banks, so two of its three readers (the feed, the Cholesky request reader and the step reader) can read in the same cycle. The write address of the window comes straight from two register copies, one for the banks and one for the next-word adder, because it reaches the address pins of every window macro. The copies are loaded a cycle ahead from the next state of the holding register. Every slot gets one of three kinds when it is allocated. A counter that restarts at subcarrier 0 of the job gives the offset within the group of S subcarriers, and the base point is the one at offset floor(S/2).
 
 .. list-table::
    :header-rows: 1
@@ -240,20 +240,20 @@ Cholesky engine
 
 The Cholesky engine has five cores of 16 complex MAC lanes. Each core interleaves three matrices and a spare input buffer, runs the factorization and substitution chains side by side, and hands finished inverses to a four-entry completion queue, so inverses leave in completion order. Up to 20 matrices are in the engine, and the scheduler's 16 inverse-store entries bound that further.
 
-A MAC lane takes six cycles from its operands to the finished sum. Each 26 x 26 product is formed from three slices of the second operand, the slices are summed in the next stage, and the step's sum is kept in carry-save form (sum and carry words) so that no carry chain sits in the accumulation loop. Two half-width adder stages resolve it. A chained step starts ``MacLatency`` plus one plus the tail latency after its predecessor, so consecutive columns of L start 18 cycles apart. The wide multipliers of the factorization and substitution tails are split into three slices in the same way, without changing the tail latencies.
+A MAC lane takes six cycles from its operands to the finished sum. Each 26 x 26 product is formed from three slices of the second operand, the slices are summed in the next stage, and the step's sum is kept in carry-save form (sum and carry words) so that no carry chain sits in the accumulation loop. Two half-width adder stages resolve it. A chained step starts ``MacLatency`` plus one plus the tail latency after its predecessor, so consecutive columns of L start 18 cycles apart. The wide multipliers of the factorization and substitution tails are split into three slices in the same way, without changing the tail latencies. The MAC's output stage keeps one copy of r 2^k per lane beside the step's tag, so that the 96 slice products of the substitution tail do not share one register.
 
 Small-matrix engine and demapper
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The small-matrix engine runs a free pipeline with credit-based input and an output FIFO. One output beat carries one symbol of four layers, so a subcarrier takes 12 ceil(U/4) cycles on the output. The demapper is fully pipelined at one beat per cycle, and selects the nearest levels by comparisons against mu-scaled thresholds.
+The small-matrix engine runs a free pipeline with credit-based input and an output FIFO. One output beat carries one symbol of four layers, so a subcarrier takes 12 ceil(U/4) cycles on the output. The per-layer gain takes the operands of each X row from a register, not from the scheduler's FIFO output. It writes rho and the symbol shift one cycle ahead of mu, scale and LLR shift, and that earlier write releases the buffer for its first beat, so U = 1 still takes 13 cycles per subcarrier. A beat reads mu, scale and shift six cycles after its issue. The demapper is fully pipelined at one beat per cycle, and selects the nearest levels by comparisons against mu-scaled thresholds. Each of its three partial products per LLR is formed from two register copies of the distance, one per half of the weight, and the two halves are added in the same stage.
 
 The step engine ``kt_sme_step`` is a second inverse producer inside the small-matrix engine, beside the Cholesky engine. It has its own four lanes of 16-term complex dot products, because the equalization lanes are busy 24 of every 33 cycles at (64, 8) and a step needs about 800 complex MACs. It works in three overlapped stages:
 
-- Intake (``kt_sme_step_load``) has two request slots. A' is stored in both triangles. In adaptive mode the base rows land in place and, once Lz is known, a pass of one row per cycle turns them into Z. In approximate mode ``kt_sme_step_init`` forms the weighted row norms, the reciprocals and alpha, and the pass writes the diagonal.
+- Intake (``kt_sme_step_load``) has two request slots. A' is stored in both triangles. In adaptive mode the base rows land in place and, once Lz is known, a pass of one row per cycle turns them into Z. In approximate mode ``kt_sme_step_init`` forms the weighted row norms, the reciprocals and alpha, and the pass writes the diagonal. The pass takes two stages per row, the shift amounts first and the rounding second, and intake moves on to the other slot after the first stage of the last row. The initializer sums the 16 terms of a row norm in carry-save form and resolves the sum in two half-width stages. The bit counts and normalizations of S_i and F each take a stage of their own ahead of the reciprocal.
 - Compute issues four entries per cycle: every entry of T, then the upper triangle of P for each Neumann term. An entry of P in row i issues once row i of R' is written, so the two phases overlap. Between terms the rounded P is copied into W. The weighted norm (``kt_sme_step_norm``) and the test (``kt_sme_step_test``) are fully pipelined.
 - Output reads one of two P buffers and rounds one full Hermitian row per cycle, so the rows of one request leave while the next one is computed. Responses leave in request order and the link has no back-pressure.
 
-R', W, P and both slots of A' and Z are flop arrays of 16 x 16 entries, about 113 kbit in all. The engine takes 27.0 cycles per request at (64, 8) in adaptive mode, 99.0 at (64, 16) and 81.8 at (64, 8) in approximate mode with K = 3. A lone request takes 76, 161 and 156 cycles from its first row to its last response row (``make test-sme_step``).
+R', W, P and both slots of A' and Z are flop arrays of 16 x 16 entries, about 113 kbit in all. The engine takes 26.8 cycles per request at (64, 8) in adaptive mode, 99.4 at (64, 16) and 82.2 at (64, 8) in approximate mode with K = 3. A lone request takes 77, 162 and 161 cycles from its first row to its last response row (``make test-sme_step``).
 
 Packer
 ~~~~~~
