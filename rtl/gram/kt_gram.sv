@@ -347,7 +347,7 @@ module kt_gram
   logic [GramStoreParts-1:0][GramStoreAddrW-1:0] store_write_addr;
   gram_acc_t [GramCols-1:0] store_write_data;
   logic store_read_en;
-  logic [GramStoreAddrW-1:0] store_read_addr;
+  logic [GramStoreParts-1:0][GramStoreAddrW-1:0] store_read_addr;
   gram_acc_t [GramCols-1:0] store_read_data;
 
   kt_gram_scale #(
@@ -387,7 +387,7 @@ module kt_gram
     ) u_store (
         .clk    (clk),
         .rd_en  (store_read_en),
-        .rd_addr(store_read_addr),
+        .rd_addr(store_read_addr[part]),
         .rd_data(part_read_data),
         .wr_en  (store_write_en),
         .wr_addr(store_write_addr[part]),

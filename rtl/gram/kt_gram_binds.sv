@@ -25,5 +25,9 @@ bind kt_gram kt_gram_chk u_gram_chk (
     .queue_ready (u_rows.queue_ready),
     .store_en    (store_write_en),
     .store_addr  (store_write_addr),
-    .sum_token   (sum_token)
+    .sum_token   (sum_token),
+    .read_en     (store_read_en),
+    .read_addr   (store_read_addr),
+    .read_bank   (u_rows.pending.bank),
+    .read_line   (u_rows.pending.line)
 );

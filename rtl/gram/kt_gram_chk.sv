@@ -34,12 +34,18 @@ module kt_gram_chk
     input logic                 queue_ready,
 
     // RESULT STORE WRITE
-    input logic                                        store_en,
-    input logic [GramStoreParts-1:0][GramStoreAddrW-1:0] store_addr,
+    input logic                                                 store_en,
+    input logic        [GramStoreParts-1:0][GramStoreAddrW-1:0] store_addr,
     // only the bank, kind and line of the token set the address
     /* verilator lint_off UNUSEDSIGNAL */
-    input gram_token_t                                 sum_token
+    input gram_token_t                                          sum_token,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // RESULT STORE READ
+    input logic                                          read_en,
+    input logic [GramStoreParts-1:0][GramStoreAddrW-1:0] read_addr,
+    input logic [               1:0]                     read_bank,
+    input logic [     GramLineW-1:0]                     read_line
 );
 
   default clocking @(posedge clk);
@@ -173,6 +179,10 @@ module kt_gram_chk
 
   a_store_addr_copies :
   assert property (store_en |-> store_addr == {GramStoreParts{token_addr}});
+
+  a_read_addr_copies :
+  assert property (read_en |-> read_addr == {GramStoreParts{
+      GramStoreAddrW'(read_bank * GramLines) + GramStoreAddrW'(read_line)}});
 
   // COVERAGE
   c_back_to_back :

@@ -20,9 +20,9 @@ module kt_gram_rows
     output logic         [GramBanks-1:0]                                   bank_release,
 
     // RESULT STORE READ
-    output logic                           store_en,
-    output logic      [GramStoreAddrW-1:0] store_addr,
-    input  gram_acc_t [      GramCols-1:0] store_data,
+    output logic                                               store_en,
+    output logic      [GramStoreParts-1:0][GramStoreAddrW-1:0] store_addr,
+    input  gram_acc_t [      GramCols-1:0]                     store_data,
 
     kt_mat_if.src mat
 );
@@ -107,23 +107,40 @@ module kt_gram_rows
     end
   end
 
+  row_t pending_next;
+
+  always_comb begin
+    pending_next = pending;
+    if (!pending.valid) begin
+      if (bank_ready[head]) begin
+        pending_next = describe(head, head_layers, 5'd0, ctx.abort[bank_flags[head].tag]);
+      end
+    end else if (issue) begin
+      if (pending.last) begin
+        pending_next = '0;
+      end else begin
+        pending_next = describe(pending.bank, head_layers, position, pending.drop);
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head <= '0;
       position <= '0;
       pending <= '0;
-    end else if (!pending.valid) begin
-      if (bank_ready[head]) begin
-        pending  <= describe(head, head_layers, 5'd0, ctx.abort[bank_flags[head].tag]);
-        position <= 5'd1;
-      end
-    end else if (issue) begin
-      if (pending.last) begin
-        pending <= '0;
-        head <= (head == 2'd2) ? 2'd0 : head + 2'd1;
-      end else begin
-        pending  <= describe(pending.bank, head_layers, position, pending.drop);
-        position <= position + 5'd1;
+    end else begin
+      pending <= pending_next;
+      if (!pending.valid) begin
+        if (bank_ready[head]) begin
+          position <= 5'd1;
+        end
+      end else if (issue) begin
+        if (pending.last) begin
+          head <= (head == 2'd2) ? 2'd0 : head + 2'd1;
+        end else begin
+          position <= position + 5'd1;
+        end
       end
     end
   end
@@ -137,8 +154,23 @@ module kt_gram_rows
     end
   end
 
-  assign store_en   = issue;
-  assign store_addr = GramStoreAddrW'(pending.bank * GramLines) + GramStoreAddrW'(pending.line);
+  // The read address is registered with the row it reads, one copy per
+  // store part, as the write address is.
+  assign store_en = issue;
+
+  for (genvar part = 0; part < GramStoreParts; part++) begin : g_store_addr
+    (* keep *) logic [GramStoreAddrW-1:0] addr_copy;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        addr_copy <= '0;
+      end else begin
+        addr_copy <= GramStoreAddrW'(pending_next.bank * GramLines) + GramStoreAddrW'(pending_next.line);
+      end
+    end
+
+    assign store_addr[part] = addr_copy;
+  end
 
   // STAGE 1: store data, rotation and shifts
   row_t row1;

@@ -24,9 +24,9 @@ module kt_gram_scale
     input logic         [GramBanks-1:0][37:0] bank_nq,
 
     // RESULT STORE WRITE
-    output logic                                           store_en,
-    output logic        [GramStoreParts-1:0][GramStoreAddrW-1:0] store_addr,
-    output gram_acc_t [      GramCols-1:0] store_data,
+    output logic                                               store_en,
+    output logic      [GramStoreParts-1:0][GramStoreAddrW-1:0] store_addr,
+    output gram_acc_t [      GramCols-1:0]                     store_data,
 
     // EXPONENTS OF A FINISHED SUBCARRIER
     output logic                                           done_valid,
