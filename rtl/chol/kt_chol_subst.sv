@@ -2,18 +2,18 @@
 module kt_chol_subst
   import kt_chol_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        in_valid,
-    input  kt_chol_tag_t                in_tag,
-    input  logic [Lanes-1:0][RkW-1:0]   in_rk,  // in_tag.rk, one copy per lane
-    input  kt_cacc_t     [   Lanes-1:0] in_acc,
-    output logic                        m_wr_en,
-    output logic         [CtxAddrW-1:0] m_wr_addr,
-    output kt_cm26_t     [   Lanes-1:0] m_wr_data,
-    output logic                        done_valid,
-    output logic         [  CtxIdW-1:0] done_ctx,
-    output logic                        done_fail
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 in_valid,
+    input  kt_chol_tag_t                         in_tag,
+    input  logic         [   Lanes-1:0][RkW-1:0] in_rk,       // in_tag.rk, one copy per lane
+    input  kt_cacc_t     [   Lanes-1:0]          in_acc,
+    output logic                                 m_wr_en,
+    output logic         [CtxAddrW-1:0]          m_wr_addr,
+    output kt_cm26_t     [   Lanes-1:0]          m_wr_data,
+    output logic                                 done_valid,
+    output logic         [  CtxIdW-1:0]          done_ctx,
+    output logic                                 done_fail
 );
 
   localparam int FractionShift = 17;

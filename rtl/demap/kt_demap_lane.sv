@@ -265,7 +265,7 @@ module kt_demap_lane
       always_ff @(posedge clk) begin
         distance5 <= VW'(kx4) - (VW'(mu_sum4) <<< 8);
         distance5_copy <= VW'(kx4) - (VW'(mu_sum4) <<< 8);
-        weight5   <= weight4;
+        weight5 <= weight4;
       end
 
       // (a0 - a1) v cm / 4 as three partial products, because a 17 x 21 product is too slow for
