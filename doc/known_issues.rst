@@ -33,17 +33,16 @@ Coverage and mutants
 - Cover point ``c_w_before_aw`` is missed: the write manager never presents write data before its address in any test, because the packer always offers the request first. Holding ``AWREADY`` past ``TIMEOUT`` (``top_write_timeout``) does not reach it either.
 - Cover point ``c_fifo_full`` of the precoder's output buffer is missed: the output stalls of ``precoder`` never back the lines up until that FIFO is full.
 
-``make mutants`` applied the 38 deliberate test bugs of ``dv/mutants/mutants.tsv`` and killed 31. Two survivors are waived as equivalent and five are open:
+``make mutants`` applied the 38 deliberate test bugs of ``dv/mutants/mutants.tsv`` and killed 32. Two survivors are waived as equivalent and four are open:
 
 - Mutant ``m20`` is waived: the changed comparison differs only at a pivot of exactly 16 bits, where both forms give a shift of zero, so the mutant is equivalent (shown by reasoning, not by a tool).
 - Mutant ``m34`` is waived: it widens the cast of the layer count from 6 to 7 bits in an unsigned comparison with a 6-bit index, and zero extension gives the same result at either width, so the mutant is equivalent (shown by reasoning, not by a tool).
-- Mutant ``m01`` survives: removing the reset of the Gram array's token pipeline is not seen. ``gram`` checks that no output and no busy tag appear in the first 64 cycles after reset from random state, and the mutant still passes, so it may be equivalent, which has not been shown.
 - Mutant ``m03`` survives: widening the context select of a Cholesky grant is not seen by ``chol``. It may be equivalent, which has not been shown.
 - Mutant ``m23`` survives: widening a local lane array of the demapper adds lanes that are never read. It is believed equivalent, which has not been shown by a tool.
 - Mutant ``m26`` survives: enabling one more channel-bank read in the ingress stream is not seen, because the extra word read is discarded. No test checks bank read enables.
 - Mutant ``m30`` survives: a wrong reset value of the packer's request-shown flag is not seen. ``pack`` leaves reset halted with the first job started, so the halt meets the packer's first request, and the mutant still passes. It may be equivalent, which has not been shown.
 
-Rows ``m17`` and ``m22`` have left the table, because the Cholesky MAC lines that they changed were rewritten when the multiplier was split into three slices and the accumulation became carry-save. Rows ``m05``, ``m08`` and ``m15`` follow their lines into ``kt_sched_feed.sv``, where the split of the scheduler renamed the signals and kept the logic, and row ``m24`` follows its line into ``kt_dma_port_timeout``, so it plants its fault in the read and the write manager at once while only ``dma_rd`` runs against it. Three kills rest on checker assertions alone and not on output data: ``m02`` (``a_occupancy_exact``, reached only when a job is aborted while beats are in the SME lanes), ``m35`` (``a_write_has_source`` in the store checker, because the stray store writes seen in ``sched`` rewrite the same row) and ``m39`` (``a_core_choice``, because the reversed rotation still serves every request).
+Rows ``m17`` and ``m22`` have left the table, because the Cholesky MAC lines that they changed were rewritten when the multiplier was split into three slices and the accumulation became carry-save. Rows ``m05``, ``m08`` and ``m15`` follow their lines into ``kt_sched_feed.sv``, where the split of the scheduler renamed the signals and kept the logic, and row ``m24`` follows its line into ``kt_dma_port_timeout``, so it plants its fault in the read and the write manager at once while only ``dma_rd`` runs against it. Four kills rest on checker assertions alone and not on output data: ``m01`` (``a_store_addr_copies``, because a random token left by the missing reset raises a store write in the first cycle, at an address that the early copy of the write address does not hold), ``m02`` (``a_occupancy_exact``, reached only when a job is aborted while beats are in the SME lanes), ``m35`` (``a_write_has_source`` in the store checker, because the stray store writes seen in ``sched`` rewrite the same row) and ``m39`` (``a_core_choice``, because the reversed rotation still serves every request).
 
 Setup slack of the synthesized netlist
 --------------------------------------
@@ -89,7 +88,7 @@ Weaknesses
 - ``make perf`` draws channels with taps up to 40 samples of a 4096-point symbol (1%), so target 1 is measured at the promotion load of that delay spread, 490 and 577 of the 3,003 steps of a slot. A single full-carrier job with every step promoted takes 122,262 cycles, but two such slots back to back have not been run. ``top_promotion_rate`` compares full promotion with exact mode within 1%, because the two runs see different channel data.
 - The step engine has 64 complex MACs of its own (four lanes of 16), so the small-matrix engine has 128 against the architecture's 64. Sharing the equalization lanes would leave 9 cycles of every 33 at (64, 8) for about 800 MACs of a step.
 - The step engine keeps R', W, two P buffers and two slots of A' and Z in flops, about 113 kbit.
-- At 16 layers adaptive mode is bound by the step engine: 99.0 cycles per request at (64, 16) against the Gram array's 82 (``make test-sme_step``). Approximate mode with K = 3 takes 81.8 cycles per request at (64, 8), because each Neumann term waits for the renormalization of the previous one.
+- At 16 layers adaptive mode is bound by the step engine: 99.4 cycles per request at (64, 16) against the Gram array's 82 (``make test-sme_step``). Approximate mode with K = 3 takes 82.2 cycles per request at (64, 8), because each Neumann term waits for the renormalization of the previous one.
 - The quantization term q of the error bound is set in ``doc/arithmetic.rst`` and has not been derived in full. Because R' is rounded in the layer scaling, its rounding error is weighted by 2^(e_j - e_i) in the true residual, so a large power spread between layers can exceed q.
 - Synthesis of the step engine alone (``make synth TOP=kt_sme_step_flat RTL_F=syn/kt_sme_step_flat.f``) gives 151,700 um2 with 153,000 registers and a worst slack of -296 ps at the slow corner, while the layout estimate of the same run meets the clock by 12 ps. The failing paths are the four-term sums of the initializer's row norms, the 18 x 9 partial products fed by operand registers with a fan-out of 32, and the pass that writes Z. The engine has not been laid out.
 - The Cholesky engine has 80 complex MACs (five cores of 16 lanes) against the architecture's 32 to 48, and 660 kbit of context storage.
