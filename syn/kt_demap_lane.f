@@ -1,0 +1,2 @@
+rtl/pkg/kt_pkg.sv
+rtl/demap/kt_demap_lane.sv
