@@ -21,7 +21,7 @@ Targets not met or not measured
 
 - DFT-s-OFDM jobs are design figures to be measured and reported. They are not measured, because the transform pass is not built.
 - Adaptive mode with every step promoted is to run no slower than exact mode. It takes 0.6% longer on the full carrier (``make perf``) and 3.9% longer on 24 RBs (``top_promotion_rate``, listed above).
-- The full-size design misses 3,125 ps by 31 ps at the slow corner by the synthesis estimate (``make synth``), in the initializer of the step engine. The section below gives the netlist figures per unit.
+- The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 3 ps to spare (``make synth``), which is less than the spread of the estimate between runs. Six units miss the clock on the unbuffered netlist. The section below gives the figures per unit.
 - Layout (``make pnr``) has not been run on any unit, and hold is not timed at synthesis. Equivalence of routed netlists and the synthesized-netlist simulation from X are therefore not run either.
 
 Coverage and mutants
@@ -47,7 +47,7 @@ Rows ``m17`` and ``m22`` have left the table, because the Cholesky MAC lines tha
 Setup slack of the synthesized netlist
 --------------------------------------
 
-``make synth`` on the full-size default build (4.45 million cells) misses 3,125 ps at the slow corner by 31 ps by the synthesis estimate, which counts the buffers that layout adds. The latest path of that estimate runs from a row-norm term to a partial product in the initializer of the step engine (``u_sme_step.u_load.u_init``). Timed on the netlist itself with ideal clocks and unbuffered nets, six units miss the clock. The other units and the ports meet it with 300 ps or more.
+``make synth`` on the full-size default build (4.48 million cells) meets 3,125 ps at the slow corner with 3 ps to spare by the synthesis estimate, which counts the buffers that layout adds. The latest path of that estimate runs from the ALPHA register of the step engine's intake into the product of an initializer entry (``u_sme_step.u_load.u_init``), an 18 x 18 multiplier behind the selection of its operands. The margin is smaller than the spread of the estimate between runs, which was some 20 ps on the step engine alone, so another build can miss by a few picoseconds. Timed on the netlist itself with ideal clocks and unbuffered nets, six units miss the clock. The other units and the ports meet it with 325 ps or more.
 
 .. list-table::
    :header-rows: 1
@@ -55,26 +55,60 @@ Setup slack of the synthesized netlist
    * - Unit
      - Slack
      - Worst path and cause
-   * - ``u_bp_sched``
-     - -1,891 ps
-     - From the held Gram information of the scheduler's input stage into its window write word. About 0.9 ns of logic, then one inverter drives 82 loads unbuffered for 2.9 ns.
-   * - ``u_gram``
-     - -554 ps
-     - Write address of the accumulator store ``u_store``, driven from one full-adder cell into 20 macro pins. The logic takes about 0.3 ns and the rest is the unbuffered net.
-   * - ``u_sme``
-     - -288 ps
-     - From the read pointer of the scheduler's flop FIFO into the gain logic of the small-matrix engine, about 40 gates in one cycle. A register between the FIFO output and the gain logic would shorten it.
    * - ``u_chol``
-     - -280 ps
-     - Partial products of the substitution tail, behind the fan-out of the ``r 2^k`` select net.
+     - -393.5 ps
+     - A slice product of the substitution tail, whose final adder synthesis builds as a ripple chain.
+   * - ``u_sme``
+     - -164.9 ps
+     - Not reported by the full-design run, which lists its ten worst paths only, all in ``u_chol``. Alone the unit has -8.0 ps (below).
    * - ``u_sme_step``
-     - -268 ps
-     - The four-term row-norm sums of the initializer and the partial products fed by operand registers with a fan-out of 32.
+     - -128.7 ps
+     - Not reported by the full-design run. Alone the unit has -378.8 ps in the pass that writes Z (below).
+   * - ``u_gram``
+     - -104.6 ps
+     - Not reported by the full-design run.
+   * - ``u_bp_sched``
+     - -99.0 ps
+     - Not reported by the full-design run. Alone the unit meets the clock.
    * - ``u_demap``
-     - -178 ps
-     - Partial products of a demapper lane, behind the fan-out of a distance bit.
+     - -51.7 ps
+     - Not reported by the full-design run. A lane alone has 169 ps.
 
-Synthesis trades spare time for area, so it builds slow ripple adders wherever its estimate still meets the clock, and the netlist figures of the smaller misses move by 100 ps or more from run to run. The IDFT and the precoder export are not in ``kt_mud.f`` and are synthesized alone (see below).
+Each unit below was also synthesized alone, with the command in its row. Such a run has its own synthesis estimate, and the netlist figure is the worst slack of the unit timed with ideal clocks and unbuffered nets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and command
+     - Netlist
+     - Estimate
+     - Worst netlist path
+   * - Scheduler, ``make synth TOP=kt_bp_sched_flat RTL_F=syn/kt_bp_sched_flat.f``
+     - +104.9 ps
+     - +377 ps
+     - Read address of a window bank from the Cholesky request reader.
+   * - Gram array, ``make synth TOP=kt_gram_flat RTL_F=syn/kt_gram_flat.f``
+     - +168.0 ps
+     - +118 ps
+     - Products of the array lanes.
+   * - Small-matrix engine, ``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``
+     - -8.0 ps
+     - +90 ps
+     - Products of an equalization lane, from the X row read of the matrix buffer.
+   * - Step engine, ``make synth TOP=kt_sme_step_flat RTL_F=syn/kt_sme_step_flat.f``
+     - -378.8 ps
+     - +4 ps
+     - Second stage of the pass that writes Z in approximate mode: the rounding shift of c_i, driven by a shift amount register with 44 loads, and an incrementer that synthesis builds as a ripple chain.
+   * - Cholesky core, ``make synth TOP=kt_chol_core RTL_F=syn/kt_chol_core.f PARAMS=Contexts=3``
+     - -293.5 ps
+     - +6 ps
+     - A slice product of the substitution tail, whose final adder synthesis builds as a ripple chain. The copy of r 2^k that feeds it drives 13 loads.
+   * - Demapper lane, ``make synth TOP=kt_demap_lane RTL_F=syn/kt_demap_lane.f``
+     - +169.0 ps
+     - +314 ps
+     - The input port budget of the unit run. The partial products have 233 ps.
+
+The estimate, not the netlist figure, decides how synthesis builds a path. Wherever its estimate still meets the clock it builds the smallest adder, a ripple chain, so the netlist figures of the step engine and the Cholesky core are set by chains that the estimate accepts, and they move by 100 ps or more from run to run. The pass of Z in the step engine has had two changes, a second stage and a copy of each shift amount per component, and its best netlist figure is -376.0 ps. The substitution tail of the Cholesky core has had one change, the copies of r 2^k, and its netlist figure was -73.3 ps before it, when its fan-out and not its adder was the limit. The IDFT and the precoder export are not in ``kt_mud.f`` and are synthesized alone (see below).
 
 Weaknesses
 ----------
@@ -90,7 +124,6 @@ Weaknesses
 - The step engine keeps R', W, two P buffers and two slots of A' and Z in flops, about 113 kbit.
 - At 16 layers adaptive mode is bound by the step engine: 99.4 cycles per request at (64, 16) against the Gram array's 82 (``make test-sme_step``). Approximate mode with K = 3 takes 82.2 cycles per request at (64, 8), because each Neumann term waits for the renormalization of the previous one.
 - The quantization term q of the error bound is set in ``doc/arithmetic.rst`` and has not been derived in full. Because R' is rounded in the layer scaling, its rounding error is weighted by 2^(e_j - e_i) in the true residual, so a large power spread between layers can exceed q.
-- Synthesis of the step engine alone (``make synth TOP=kt_sme_step_flat RTL_F=syn/kt_sme_step_flat.f``) gives 151,700 um2 with 153,000 registers and a worst slack of -296 ps at the slow corner, while the layout estimate of the same run meets the clock by 12 ps. The failing paths are the four-term sums of the initializer's row norms, the 18 x 9 partial products fed by operand registers with a fan-out of 32, and the pass that writes Z. The engine has not been laid out.
 - The Cholesky engine has 80 complex MACs (five cores of 16 lanes) against the architecture's 32 to 48, and 660 kbit of context storage.
 - The scheduler's window takes 534 kbit and its inverse store 147 kbit, against the architecture's 380 and 80, because the upper triangle is not packed.
 - The small-matrix engine needs 12 ceil(U/4) output cycles per subcarrier, so four layer-REs per cycle hold only when U is a multiple of 4.
