@@ -108,7 +108,7 @@ Each unit below was also synthesized alone, with the command in its row. Such a 
      - +314 ps
      - The input port budget of the unit run. The partial products have 233 ps.
 
-The estimate, not the netlist figure, decides how synthesis builds a path. Wherever its estimate still meets the clock it builds the smallest adder, a ripple chain, so the netlist figures of the step engine and the Cholesky core are set by chains that the estimate accepts, and they move by 100 ps or more from run to run. The pass of Z in the step engine has had two changes, a second stage and a copy of each shift amount per component, and its best netlist figure is -376.0 ps. The substitution tail of the Cholesky core has had one change, the copies of r 2^k, and its netlist figure was -73.3 ps before it, when its fan-out and not its adder was the limit. The IDFT and the precoder export are not in ``kt_mud.f`` and are synthesized alone (see below).
+The estimate, not the netlist figure, decides how synthesis builds a path. Wherever its estimate still meets the clock it builds the smallest adder, a ripple chain, so the netlist figures of the step engine and the Cholesky core are set by chains that the estimate accepts, and they move by 100 ps or more from run to run. Two changes went into the pass of Z in the step engine, a second stage and a copy of each shift amount per component, and its best netlist figure over the unit runs is -376.0 ps. One change went into the substitution tail of the Cholesky core, the copies of r 2^k. A unit run with one shared r 2^k register gave -73.3 ps there, limited by the fan-out rather than by the adder. The IDFT and the precoder export are not in ``kt_mud.f`` and are synthesized alone (see below).
 
 Weaknesses
 ----------
