@@ -7,10 +7,7 @@ Failing tests
 -------------
 
 - Test ``model_idft_saturation`` fails: the IDFT misses the error bound of ``doc/arithmetic.rst`` on full-scale inputs whose corners add up in phase at one output. That output saturates at about 1.27 x 32,767 sqrt(M), every buffer then rounds at a step set by this peak, and the error of the other outputs reaches up to 2.2 times the RMS limit and 2.5 times the peak limit at 23 of the 53 lengths. The design gives the same outputs as the C++ model on such inputs (``make test-idft``), so the bound as written does not hold for every input, and the specification has yet to restrict it or change the stages.
-- Test ``top_promotion_rate`` fails: a 24-RB job at 64 antennas and 8 layers with every step promoted takes 12,762 cycles against 12,284 in exact mode (3.9% more), and the test allows 1% more. A promoted subcarrier needs 34 window words at 8 layers (14 for the feed, 10 each for the step and the Cholesky request) against 24 in exact mode, and the step engine adds about 90 cycles ahead of every promoted Cholesky request. On the full carrier full promotion costs 0.6% (``make perf``: 122,262 cycles against 121,525 in exact mode), so the loss is at the start and end of a short job.
-- Test ``top_regs`` fails: ``CAPS`` bit 0 reads 0 in the default build, because the IDFT is not wired at the top level, while the specification has it follow ``KT_HAS_IDFT``. Bit 1 follows ``KT_HAS_PRECODER``, and ``top_min_regs`` expects both bits 0 in the minimal build and passes.
-- Test ``top_regs_fields`` fails on ``CAPS`` for the same reason as ``top_regs``.
-- Test ``top_reset_points`` fails on ``CAPS`` for the same reason as ``top_regs``, since it reads the register values after each reset.
+- Test ``top_promotion_rate`` fails: a 24-RB job at 64 antennas and 8 layers with every step promoted takes 12,762 cycles against 12,284 in exact mode (3.9% more), and the test allows 1% more. A promoted subcarrier needs 34 window words at 8 layers (14 for the feed, 10 each for the step and the Cholesky request) against 24 in exact mode, and the step engine adds about 90 cycles ahead of every promoted Cholesky request. On the full carrier full promotion costs 0.4% (``make perf``: 122,053 cycles against 121,525 in exact mode), so the loss is at the start and end of a short job.
 
 Missing features
 ----------------
@@ -20,8 +17,8 @@ Targets not met or not measured
 -------------------------------
 
 - A 270-RB adaptive job at 64 antennas and 8 layers takes 175,920 cycles with one DFT-s-OFDM layer and 214,399 with two (``make perf``, design figures), against 120,030 for a CP-OFDM slot of 273 RBs. The second layer adds 38,479 cycles, about one point per cycle, but the first adds about 56,000. The other 17,000 are close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles), which is a reading of the figures and has not been measured.
-- Adaptive mode with every step promoted is to run no slower than exact mode. It takes 0.6% longer on the full carrier (``make perf``) and 3.9% longer on 24 RBs (``top_promotion_rate``, listed above).
-- The full-size design misses 3,125 ps by 31 ps at the slow corner by the synthesis estimate (``make synth``), in the initializer of the step engine. The section below gives the netlist figures per unit.
+- Adaptive mode with every step promoted is to run no slower than exact mode. It takes 0.4% longer on the full carrier (``make perf``) and 3.9% longer on 24 RBs (``top_promotion_rate``, listed above).
+- The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 3 ps to spare (``make synth``), which is less than the spread of the estimate between runs. Six units miss the clock on the unbuffered netlist. The section below gives the figures per unit.
 - Layout (``make pnr``) has not been run on any unit, and hold is not timed at synthesis. Equivalence of routed netlists and the synthesized-netlist simulation from X are therefore not run either.
 
 Coverage and mutants
@@ -33,22 +30,21 @@ Coverage and mutants
 - Cover point ``c_w_before_aw`` is missed: the write manager never presents write data before its address in any test, because the packer always offers the request first. Holding ``AWREADY`` past ``TIMEOUT`` (``top_write_timeout``) does not reach it either.
 - Cover point ``c_fifo_full`` of the precoder's output buffer is missed: the output stalls of ``precoder`` never back the lines up until that FIFO is full.
 
-``make mutants`` applied the 38 deliberate test bugs of ``dv/mutants/mutants.tsv`` and killed 31. Two survivors are waived as equivalent and five are open:
+``make mutants`` applied the 38 deliberate test bugs of ``dv/mutants/mutants.tsv`` and killed 32. Two survivors are waived as equivalent and four are open:
 
 - Mutant ``m20`` is waived: the changed comparison differs only at a pivot of exactly 16 bits, where both forms give a shift of zero, so the mutant is equivalent (shown by reasoning, not by a tool).
 - Mutant ``m34`` is waived: it widens the cast of the layer count from 6 to 7 bits in an unsigned comparison with a 6-bit index, and zero extension gives the same result at either width, so the mutant is equivalent (shown by reasoning, not by a tool).
-- Mutant ``m01`` survives: removing the reset of the Gram array's token pipeline is not seen. ``gram`` checks that no output and no busy tag appear in the first 64 cycles after reset from random state, and the mutant still passes, so it may be equivalent, which has not been shown.
 - Mutant ``m03`` survives: widening the context select of a Cholesky grant is not seen by ``chol``. It may be equivalent, which has not been shown.
 - Mutant ``m23`` survives: widening a local lane array of the demapper adds lanes that are never read. It is believed equivalent, which has not been shown by a tool.
 - Mutant ``m26`` survives: enabling one more channel-bank read in the ingress stream is not seen, because the extra word read is discarded. No test checks bank read enables.
 - Mutant ``m30`` survives: a wrong reset value of the packer's request-shown flag is not seen. ``pack`` leaves reset halted with the first job started, so the halt meets the packer's first request, and the mutant still passes. It may be equivalent, which has not been shown.
 
-Rows ``m17`` and ``m22`` have left the table, because the Cholesky MAC lines that they changed were rewritten when the multiplier was split into three slices and the accumulation became carry-save. Rows ``m05``, ``m08`` and ``m15`` follow their lines into ``kt_sched_feed.sv``, where the split of the scheduler renamed the signals and kept the logic, and row ``m24`` follows its line into ``kt_dma_port_timeout``, so it plants its fault in the read and the write manager at once while only ``dma_rd`` runs against it. Three kills rest on checker assertions alone and not on output data: ``m02`` (``a_occupancy_exact``, reached only when a job is aborted while beats are in the SME lanes), ``m35`` (``a_write_has_source`` in the store checker, because the stray store writes seen in ``sched`` rewrite the same row) and ``m39`` (``a_core_choice``, because the reversed rotation still serves every request).
+Rows ``m17`` and ``m22`` have left the table, because the Cholesky MAC lines that they changed were rewritten when the multiplier was split into three slices and the accumulation became carry-save. Rows ``m05``, ``m08`` and ``m15`` follow their lines into ``kt_sched_feed.sv``, where the split of the scheduler renamed the signals and kept the logic, and row ``m24`` follows its line into ``kt_dma_port_timeout``, so it plants its fault in the read and the write manager at once while only ``dma_rd`` runs against it. Four kills rest on checker assertions alone and not on output data: ``m01`` (``a_store_addr_copies``, because a random token left by the missing reset raises a store write in the first cycle, at an address that the early copy of the write address does not hold), ``m02`` (``a_occupancy_exact``, reached only when a job is aborted while beats are in the SME lanes), ``m35`` (``a_write_has_source`` in the store checker, because the stray store writes seen in ``sched`` rewrite the same row) and ``m39`` (``a_core_choice``, because the reversed rotation still serves every request).
 
 Setup slack of the synthesized netlist
 --------------------------------------
 
-``make synth`` on the full-size default build (4.45 million cells) misses 3,125 ps at the slow corner by 31 ps by the synthesis estimate, which counts the buffers that layout adds. The latest path of that estimate runs from a row-norm term to a partial product in the initializer of the step engine (``u_sme_step.u_load.u_init``). Timed on the netlist itself with ideal clocks and unbuffered nets, six units miss the clock. The other units and the ports meet it with 300 ps or more.
+``make synth`` on the full-size default build (4.48 million cells) meets 3,125 ps at the slow corner with 3 ps to spare by the synthesis estimate, which counts the buffers that layout adds. The latest path of that estimate runs from the ALPHA register of the step engine's intake into the product of an initializer entry (``u_sme_step.u_load.u_init``), an 18 x 18 multiplier behind the selection of its operands. The margin is smaller than the spread of the estimate between runs, which was some 20 ps on the step engine alone, so another build can miss by a few picoseconds. Timed on the netlist itself with ideal clocks and unbuffered nets, six units miss the clock. The other units and the ports meet it with 325 ps or more.
 
 .. list-table::
    :header-rows: 1
@@ -56,26 +52,60 @@ Setup slack of the synthesized netlist
    * - Unit
      - Slack
      - Worst path and cause
-   * - ``u_bp_sched``
-     - -1,891 ps
-     - From the held Gram information of the scheduler's input stage into its window write word. About 0.9 ns of logic, then one inverter drives 82 loads unbuffered for 2.9 ns.
-   * - ``u_gram``
-     - -554 ps
-     - Write address of the accumulator store ``u_store``, driven from one full-adder cell into 20 macro pins. The logic takes about 0.3 ns and the rest is the unbuffered net.
-   * - ``u_sme``
-     - -288 ps
-     - From the read pointer of the scheduler's flop FIFO into the gain logic of the small-matrix engine, about 40 gates in one cycle. A register between the FIFO output and the gain logic would shorten it.
    * - ``u_chol``
-     - -280 ps
-     - Partial products of the substitution tail, behind the fan-out of the ``r 2^k`` select net.
+     - -393.5 ps
+     - A slice product of the substitution tail, whose final adder synthesis builds as a ripple chain.
+   * - ``u_sme``
+     - -164.9 ps
+     - Not reported by the full-design run, which lists its ten worst paths only, all in ``u_chol``. Alone the unit has -8.0 ps (below).
    * - ``u_sme_step``
-     - -268 ps
-     - The four-term row-norm sums of the initializer and the partial products fed by operand registers with a fan-out of 32.
+     - -128.7 ps
+     - Not reported by the full-design run. Alone the unit has -378.8 ps in the pass that writes Z (below).
+   * - ``u_gram``
+     - -104.6 ps
+     - Not reported by the full-design run.
+   * - ``u_bp_sched``
+     - -99.0 ps
+     - Not reported by the full-design run. Alone the unit meets the clock.
    * - ``u_demap``
-     - -178 ps
-     - Partial products of a demapper lane, behind the fan-out of a distance bit.
+     - -51.7 ps
+     - Not reported by the full-design run. A lane alone has 169 ps.
 
-Synthesis trades spare time for area, so it builds slow ripple adders wherever its estimate still meets the clock, and the netlist figures of the smaller misses move by 100 ps or more from run to run. The IDFT is not in ``kt_mud.f`` and is synthesized alone (see below). The precoder export was synthesized alone before it joined ``kt_mud.f``, and the full design has not been synthesized with it.
+Each unit below was also synthesized alone, with the command in its row. Such a run has its own synthesis estimate, and the netlist figure is the worst slack of the unit timed with ideal clocks and unbuffered nets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and command
+     - Netlist
+     - Estimate
+     - Worst netlist path
+   * - Scheduler, ``make synth TOP=kt_bp_sched_flat RTL_F=syn/kt_bp_sched_flat.f``
+     - +104.9 ps
+     - +377 ps
+     - Read address of a window bank from the Cholesky request reader.
+   * - Gram array, ``make synth TOP=kt_gram_flat RTL_F=syn/kt_gram_flat.f``
+     - +168.0 ps
+     - +118 ps
+     - Products of the array lanes.
+   * - Small-matrix engine, ``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``
+     - -8.0 ps
+     - +90 ps
+     - Products of an equalization lane, from the X row read of the matrix buffer.
+   * - Step engine, ``make synth TOP=kt_sme_step_flat RTL_F=syn/kt_sme_step_flat.f``
+     - -378.8 ps
+     - +4 ps
+     - Second stage of the pass that writes Z in approximate mode: the rounding shift of c_i, driven by a shift amount register with 44 loads, and an incrementer that synthesis builds as a ripple chain.
+   * - Cholesky core, ``make synth TOP=kt_chol_core RTL_F=syn/kt_chol_core.f PARAMS=Contexts=3``
+     - -293.5 ps
+     - +6 ps
+     - A slice product of the substitution tail, whose final adder synthesis builds as a ripple chain. The copy of r 2^k that feeds it drives 13 loads.
+   * - Demapper lane, ``make synth TOP=kt_demap_lane RTL_F=syn/kt_demap_lane.f``
+     - +169.0 ps
+     - +314 ps
+     - The input port budget of the unit run. The partial products have 233 ps.
+
+The estimate, not the netlist figure, decides how synthesis builds a path. Wherever its estimate still meets the clock it builds the smallest adder, a ripple chain, so the netlist figures of the step engine and the Cholesky core are set by chains that the estimate accepts, and they move by 100 ps or more from run to run. Two changes went into the pass of Z in the step engine, a second stage and a copy of each shift amount per component, and its best netlist figure over the unit runs is -376.0 ps. One change went into the substitution tail of the Cholesky core, the copies of r 2^k. A unit run with one shared r 2^k register gave -73.3 ps there, limited by the fan-out rather than by the adder. The full-design run was made before the IDFT, the transform pass, the precoder export and its taps joined ``kt_mud.f``, and the full design has not been synthesized with them. The IDFT, the transform pass and the precoder export were synthesized alone (see below), and the precoder taps not at all.
 
 Weaknesses
 ----------
@@ -86,12 +116,11 @@ Weaknesses
 - A ``FAILED`` base cannot be produced from the ports (see the design review), so steps from a zero base are checked in ``model_selftest`` and the unit tests only.
 - The robustness share of target 3 takes a step as over the bound from a double-precision base inverse, while the design steps from an 18-bit one. Steps within that rounding of tau can go either way, which the 99% share allows.
 - In ``adaptive_accuracy`` at 3% delay spread every non-base step exceeds tau = 2^-5 in the float model as well, so the -30 dB figure there rests on promotion. The jobs at 1% delay spread carry steps that pass.
-- ``make perf`` draws channels with taps up to 40 samples of a 4096-point symbol (1%), so target 1 is measured at the promotion load of that delay spread, 490 and 577 of the 3,003 steps of a slot. A single full-carrier job with every step promoted takes 122,262 cycles, but two such slots back to back have not been run. ``top_promotion_rate`` compares full promotion with exact mode within 1%, because the two runs see different channel data.
+- ``make perf`` draws channels with taps up to 40 samples of a 4096-point symbol (1%), so target 1 is measured at the promotion load of that delay spread, 566 and 535 of the 3,003 steps of a slot. A single full-carrier job with every step promoted takes 122,053 cycles, but two such slots back to back have not been run. ``top_promotion_rate`` compares full promotion with exact mode within 1%, because the two runs see different channel data.
 - The step engine has 64 complex MACs of its own (four lanes of 16), so the small-matrix engine has 128 against the architecture's 64. Sharing the equalization lanes would leave 9 cycles of every 33 at (64, 8) for about 800 MACs of a step.
 - The step engine keeps R', W, two P buffers and two slots of A' and Z in flops, about 113 kbit.
-- At 16 layers adaptive mode is bound by the step engine: 99.0 cycles per request at (64, 16) against the Gram array's 82 (``make test-sme_step``). Approximate mode with K = 3 takes 81.8 cycles per request at (64, 8), because each Neumann term waits for the renormalization of the previous one.
+- At 16 layers adaptive mode is bound by the step engine: 99.4 cycles per request at (64, 16) against the Gram array's 82 (``make test-sme_step``). Approximate mode with K = 3 takes 82.2 cycles per request at (64, 8), because each Neumann term waits for the renormalization of the previous one.
 - The quantization term q of the error bound is set in ``doc/arithmetic.rst`` and has not been derived in full. Because R' is rounded in the layer scaling, its rounding error is weighted by 2^(e_j - e_i) in the true residual, so a large power spread between layers can exceed q.
-- Synthesis of the step engine alone (``make synth TOP=kt_sme_step_flat RTL_F=syn/kt_sme_step_flat.f``) gives 151,700 um2 with 153,000 registers and a worst slack of -296 ps at the slow corner, while the layout estimate of the same run meets the clock by 12 ps. The failing paths are the four-term sums of the initializer's row norms, the 18 x 9 partial products fed by operand registers with a fan-out of 32, and the pass that writes Z. The engine has not been laid out.
 - The Cholesky engine has 80 complex MACs (five cores of 16 lanes) against the architecture's 32 to 48, and 660 kbit of context storage.
 - The scheduler's window takes 534 kbit and its inverse store 147 kbit, against the architecture's 380 and 80, because the upper triangle is not packed.
 - The small-matrix engine needs 12 ceil(U/4) output cycles per subcarrier, so four layer-REs per cycle hold only when U is a multiple of 4.

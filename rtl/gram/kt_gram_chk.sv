@@ -31,7 +31,21 @@ module kt_gram_chk
     input logic [GramBanks-1:0] bank_take,
     input logic [GramBanks-1:0] bank_release,
     input logic                 queue_push,
-    input logic                 queue_ready
+    input logic                 queue_ready,
+
+    // RESULT STORE WRITE
+    input logic                                                 store_en,
+    input logic        [GramStoreParts-1:0][GramStoreAddrW-1:0] store_addr,
+    // only the bank, kind and line of the token set the address
+    /* verilator lint_off UNUSEDSIGNAL */
+    input gram_token_t                                          sum_token,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // RESULT STORE READ
+    input logic                                          read_en,
+    input logic [GramStoreParts-1:0][GramStoreAddrW-1:0] read_addr,
+    input logic [               1:0]                     read_bank,
+    input logic [     GramLineW-1:0]                     read_line
 );
 
   default clocking @(posedge clk);
@@ -154,6 +168,21 @@ module kt_gram_chk
 
   a_queue_room :
   assert property (queue_push |-> queue_ready);
+
+  // STORE ADDRESS COPIES
+  // Each part's address, formed a cycle early, is the line of the token it writes.
+  logic [GramStoreAddrW-1:0] token_addr;
+
+  assign token_addr = GramStoreAddrW'(sum_token.bank * GramLines)
+      + GramStoreAddrW'((sum_token.kind == GRAM_MF) ? 5'(GramMfLine) + 5'(sum_token.line)
+                                                   : 5'(sum_token.line));
+
+  a_store_addr_copies :
+  assert property (store_en |-> store_addr == {GramStoreParts{token_addr}});
+
+  a_read_addr_copies :
+  assert property (read_en |-> read_addr == {GramStoreParts{
+      GramStoreAddrW'(read_bank * GramLines) + GramStoreAddrW'(read_line)}});
 
   // COVERAGE
   c_back_to_back :

@@ -118,33 +118,72 @@ module kt_sme_step_init
     end
   end
 
-  logic [SW+1:0] part3[4];
+  // The 16 terms are reduced in carry-save form, three full adders per
+  // term and no carry chain. The final sum takes two stages, the lower half
+  // first, so no carry runs over more than half the word at any speed of
+  // adder that synthesis picks. The clamp looks at the bits above SW only.
+  // 16 terms below 2^SW cannot carry out of SumW bits.
+  localparam int SumW = SW + 4;
+  localparam int LowW = SumW / 2;
 
-  always_ff @(posedge clk) begin
-    for (int p = 0; p < 4; p++) begin
-      part3[p] <= ((SW + 2)'(term2[4*p]) + (SW + 2)'(term2[4*p+1]))
-          + ((SW + 2)'(term2[4*p+2]) + (SW + 2)'(term2[4*p+3]));
+  typedef logic [SumW-1:0] sum_word_t;
+
+  function automatic sum_word_t [1:0] add3(sum_word_t a, sum_word_t b, sum_word_t c);
+    sum_word_t [1:0] result;
+    result[0] = a ^ b ^ c;
+    result[1] = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
+
+  function automatic sum_word_t [1:0] add4(sum_word_t a, sum_word_t b, sum_word_t c, sum_word_t d);
+    sum_word_t [1:0] first;
+    first = add3(a, b, c);
+    return add3(first[0], first[1], d);
+  endfunction
+
+  sum_word_t [7:0] level1;
+  sum_word_t [3:0] level2;
+  sum_word_t [1:0] level3;
+
+  always_comb begin
+    for (int g = 0; g < 4; g++) begin
+      level1[2*g+:2] = add4(SumW'(term2[4*g]), SumW'(term2[4*g+1]), SumW'(term2[4*g+2]),
+                            SumW'(term2[4*g+3]));
     end
+    for (int g = 0; g < 2; g++) begin
+      level2[2*g+:2] = add4(level1[4*g], level1[4*g+1], level1[4*g+2], level1[4*g+3]);
+    end
+    level3 = add4(level2[0], level2[1], level2[2], level2[3]);
   end
 
-  logic [SW+3:0] sum4;
-  logic [SW+3:0] sum_all;
-
-  assign sum_all = ((SW + 4)'(part3[0]) + (SW + 4)'(part3[1]))
-      + ((SW + 4)'(part3[2]) + (SW + 4)'(part3[3]));
+  sum_word_t saved3;
+  sum_word_t carried3;
 
   always_ff @(posedge clk) begin
-    sum4 <= sum_all;
+    saved3 <= level3[0];
+    carried3 <= level3[1];
   end
 
-  // The clamp takes its own stage, which also meets the reciprocal.
+  logic [LowW:0] low4;
+  logic [SumW-LowW-1:0] high_saved4;
+  logic [SumW-LowW-1:0] high_carried4;
+
+  always_ff @(posedge clk) begin
+    low4 <= (LowW + 1)'(saved3[LowW-1:0]) + (LowW + 1)'(carried3[LowW-1:0]);
+    high_saved4 <= saved3[SumW-1:LowW];
+    high_carried4 <= carried3[SumW-1:LowW];
+  end
+
+  sum_word_t sum_all;
   logic [SW-1:0] sum5;
 
+  assign sum_all = {high_saved4 + high_carried4 + (SumW - LowW)'(low4[LowW]), low4[LowW-1:0]};
+
   always_ff @(posedge clk) begin
-    sum5 <= (sum4 > (SW + 4)'(SMax)) ? SMax : SW'(sum4);
+    sum5 <= (sum_all > SumW'(SMax)) ? SMax : SW'(sum_all);
   end
 
-  // diagonal reciprocal, five cycles, so it meets S_i one stage after the sum
+  // diagonal reciprocal, five cycles, so it meets S_i as it leaves the sum
   logic ra_valid;
   logic [KtLayerW+QW-1:0] ra_tag;
   logic [RecipW-1:0] ra;
@@ -267,17 +306,35 @@ module kt_sme_step_init
   end
 
   // reciprocal of F
+  // The bit count and the normalization of F take a stage each, so the
+  // reciprocal starts two cycles after the last term has been added.
   logic norm_ready;
   logic norm_issued;
+  logic [1:0] norm_settled;
   logic [QW-1:0] norm_bits;
+  logic [QW-1:0] norm_tag;
+  logic [RecipW-1:0] norm_operand;
   logic [QW-1:0] qf;
   logic gf_valid;
   logic [RecipW-1:0] gf_out;
   logic [RecipW-1:0] gf;
   logic [QW-1:0] gf_tag;
 
-  assign norm_ready = state == InitNorm && summed == CountW'(layers) && !norm_issued;
-  assign norm_bits = count_bits(norm_f);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      norm_settled <= '0;
+    end else begin
+      norm_settled <= {norm_settled[0], state == InitNorm && summed == CountW'(layers)};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    norm_bits <= count_bits(norm_f);
+    norm_tag <= norm_bits;
+    norm_operand <= normalize(norm_f, norm_bits);
+  end
+
+  assign norm_ready = state == InitNorm && norm_settled[1] && !norm_issued;
 
   kt_recip #(
       .TAG_WIDTH(QW)
@@ -286,8 +343,8 @@ module kt_sme_step_init
       .rst_n    (rst_n),
       .en       (1'b1),
       .in_valid (norm_ready),
-      .in_tag   (norm_bits),
-      .in_data  (normalize(norm_f, norm_bits)),
+      .in_tag   (norm_tag),
+      .in_data  (norm_operand),
       .out_valid(gf_valid),
       .out_tag  (gf_tag),
       .out_data (gf_out)
@@ -302,14 +359,35 @@ module kt_sme_step_init
 
   // ENTRIES
   // Per layer: the reciprocal of S_i for Initialization 2, then one
-  // product, and for alpha^opt a second one by U.
+  // product, and for alpha^opt a second one by U. S_i is read and counted
+  // in one stage and normalized in the next, ahead of the reciprocal.
   logic entry_valid;
   logic [KtLayerW-1:0] entry_layer;
-  logic [QW-1:0] s_bits;
+  logic [1:0] row_valid;
+  logic [KtLayerW-1:0] row_layer[2];
+  logic [SW-1:0] row_norm;
+  logic [QW-1:0] row_bits[2];
+  logic [RecipW-1:0] row_operand;
 
   assign entry_valid = state == InitEntries && feed < CountW'(layers);
   assign entry_layer = feed[KtLayerW-1:0];
-  assign s_bits = count_bits(FW'(s_value[entry_layer]));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_valid <= '0;
+    end else begin
+      row_valid <= {row_valid[0], entry_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    row_layer[0] <= entry_layer;
+    row_norm <= s_value[entry_layer];
+    row_bits[0] <= count_bits(FW'(s_value[entry_layer]));
+    row_layer[1] <= row_layer[0];
+    row_bits[1] <= row_bits[0];
+    row_operand <= normalize(FW'(row_norm), row_bits[0]);
+  end
 
   logic gs_valid;
   logic [KtLayerW+QW-1:0] gs_tag;
@@ -321,9 +399,9 @@ module kt_sme_step_init
       .clk      (clk),
       .rst_n    (rst_n),
       .en       (1'b1),
-      .in_valid (entry_valid),
-      .in_tag   ({entry_layer, s_bits}),
-      .in_data  (normalize(FW'(s_value[entry_layer]), s_bits)),
+      .in_valid (row_valid[1]),
+      .in_tag   ({row_layer[1], row_bits[1]}),
+      .in_data  (row_operand),
       .out_valid(gs_valid),
       .out_tag  (gs_tag),
       .out_data (gs)
