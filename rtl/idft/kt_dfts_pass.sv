@@ -272,8 +272,12 @@ module kt_dfts_pass
   logic [KtMuW-1:0] param_mu[KtMaxLayers];
   logic [KtScaleW-1:0] param_scale[KtMaxLayers];
   logic signed [KtShiftW-1:0] param_shift[KtMaxLayers];
+  logic early_valid;
+  logic early_sel;
+  logic [KtLayerW-1:0] early_layer;
+  logic [KtRhoW-1:0] early_rho;
+  logic signed [XShiftW-1:0] early_x_shift;
   logic gain_sel;
-  logic signed [XShiftW-1:0] gain_x_shift;
 
   kt_sme_gain u_gain (
       .clk          (clk),
@@ -294,15 +298,23 @@ module kt_dfts_pass
       .in_mf_exp    ('0),
       .in_modulation(param_modulation),
       .in_llr_scale (ctx.ctx[pass_tag].llr_scale),
+      .early_valid  (early_valid),
+      .early_sel    (early_sel),
+      .early_layer  (early_layer),
+      .early_rho    (early_rho),
+      .early_x_shift(early_x_shift),
       .out_valid    (gain_valid),
       .out_sel      (gain_sel),
       .out_layer    (gain_layer),
       .out_mu       (gain_mu),
       .out_scale    (gain_scale),
-      .out_shift    (gain_shift),
-      .out_rho      (gain_rho),
-      .out_x_shift  (gain_x_shift)
+      .out_shift    (gain_shift)
   );
+
+  // rho leaves the gain unit a cycle ahead of the LLR scale
+  always_ff @(posedge clk) begin
+    gain_rho <= early_rho;
+  end
 
   always_ff @(posedge clk) begin
     if (gain_valid) begin
@@ -530,8 +542,8 @@ module kt_dfts_pass
   end
 
   logic unused_pass;
-  assign unused_pass = ^{gain_sel, gain_x_shift, idft_busy, row_count, row_head_valid, beat_count,
-      rounded_sum[1:0], result.tag,
+  assign unused_pass = ^{gain_sel, early_valid, early_sel, early_layer, early_x_shift, idft_busy,
+      row_count, row_head_valid, beat_count, rounded_sum[1:0], result.tag,
       result.rb_count, llr_tap.sc, llr_tap.symbol, llr_tap.lane, tap.sc, tap.job_last};
 
 endmodule
