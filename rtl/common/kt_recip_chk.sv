@@ -35,7 +35,9 @@ module kt_recip_chk #(
   c_stall_with_output :
   cover property (out_valid && !en);
 
-  c_saturated_output :
-  cover property (out_valid && out_data == '1);
+  // The clamp never acts on a normalized input. The largest result is 2^18 - 4, at an input of
+  // 2^17, and common_recip drives every normalized input.
+  a_output_not_clamped :
+  assert property (out_valid |-> out_data != '1);
 
 endmodule
