@@ -473,6 +473,30 @@ module tb_dma_wr;
     req_gap_pct = 0;
     w_gap_pct   = 0;
 
+    // W AHEAD OF AW
+    // The memory takes the data of a burst before its address and withholds AWREADY on most
+    // cycles. Requests are sparse, so the memory holds no earlier burst whose data is still due,
+    // and W beats are taken while their AW waits.
+    new_phase();
+    u_mem.w_early = 1;
+    u_mem.set_write_port(30, 90, 0, 10, 1);
+    req_gap_pct = 95;
+    begin
+      automatic longint unsigned early_before = u_mem.early_beats;
+      for (int k = 0; k < 100; k++) begin
+        automatic int beats = $urandom_range(16, 2);
+        post(take(beats), beats, k % 4, KT_WR_LLR);
+      end
+      wait_done("W ahead of AW");
+      check_events("W ahead of AW", none);
+      if (u_mem.early_beats == early_before)
+        $fatal(1, "[tb] W ahead of AW: no W beat was taken before its address");
+      $display("[tb] W ahead of AW: %0d beats taken before their address",
+               u_mem.early_beats - early_before);
+    end
+    u_mem.w_early = 0;
+    req_gap_pct = 0;
+
     // WRITE ERRORS
     // Responses return in order, and the two four-burst requests fail in opposite orders, so
     // the worst detail is kept whichever comes first. The error link is mostly stalled.
