@@ -160,7 +160,8 @@ def error_check(case, ew, weights):
 
 
 def plan(seed):
-    """Groups of RBs as (name, stall, [(kind, antennas, layers)])."""
+    """Groups of RBs as (name, stall, [(kind, antennas, layers)]). Stall 1 stalls every link at random,
+    and stall 2 also holds the output back in long windows."""
     rng = np.random.default_rng(seed + 1000)
     sweep = []
     for n, kind in enumerate(KINDS * 2):
@@ -181,7 +182,8 @@ def plan(seed):
         edge.append(("edge", antennas, int(rng.integers(1, min(16, antennas) + 1))))
     return [("sweep", 0, sweep), ("random", 1, mix), ("edge", 1, edge), ("rate8", 0, [("gauss", 64, 8)] * 10),
             ("rate16", 0, [("gauss", 64, 16)] * 10), ("steady", 0, [("gauss", 64, 16)] * 6),
-            ("after", 0, after), ("abort", 1, [("gauss", 32, 8)] * 6), ("engine", 1, engine)]
+            ("after", 0, after), ("abort", 1, [("gauss", 32, 8)] * 6), ("engine", 1, engine),
+            ("backlog", 2, [("gauss", 64, 8), ("spread", 32, 4), ("gauss", 16, 16), ("gauss", 64, 3)] * 2)]
 
 
 def pairs(values):

@@ -6,6 +6,8 @@ module tb_precoder;
   localparam int MaxGroups = 16;
   localparam int MaxRbs = 256;
   localparam int StallPercent = 30;
+  localparam int HoldPeriod = 600;  // output windows of a group with stall 2
+  localparam int HoldCycles = 500;  // cycles of each window with the output not ready
   localparam int ResetAfter = 1500;  // cycles into the cut group
   localparam int AbortAfter = 400;  // cycles into the aborted group
   localparam int FifoLines = 8;  // lines that may still leave after an abort
@@ -168,6 +170,7 @@ module tb_precoder;
 
   // DRIVERS
   bit stall_mode = 0;
+  bit hold_mode = 0;
   bit abort_drive = 0;
 
   task automatic drive_channel(int first, int count);
@@ -231,8 +234,14 @@ module tb_precoder;
     inv.valid <= 1'b0;
   endtask
 
+  // A group with stall 2 holds the output back for most of every window, so the lines back up
+  // until the output FIFO is full and the credits run out.
   always @(posedge clk) begin
-    out.ready <= !stall_mode || ($urandom_range(99) >= StallPercent);
+    if (hold_mode) begin
+      out.ready <= (cycle % HoldPeriod) >= HoldCycles;
+    end else begin
+      out.ready <= !stall_mode || ($urandom_range(99) >= StallPercent);
+    end
   end
 
   // ABORT MONITOR
@@ -350,6 +359,7 @@ module tb_precoder;
     first = group_first[group];
     count = group_count[group];
     stall_mode = group_stall[group] != 0;
+    hold_mode = group_stall[group] == 2;
     current_group = group_name[group];
     next_rb = first;
     next_line = 0;
@@ -361,6 +371,7 @@ module tb_precoder;
     while (next_rb < first + count) begin
       @(posedge clk);
     end
+    hold_mode = 0;
     repeat (4) @(posedge clk);
     if (busy_tag != '0) begin
       $display("precoder: busy after group %s drained", group_name[group]);
