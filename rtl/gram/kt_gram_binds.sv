@@ -24,3 +24,10 @@ bind kt_gram kt_gram_chk u_gram_chk (
     .queue_push  (u_rows.queue_push),
     .queue_ready (u_rows.queue_ready)
 );
+
+bind kt_gram_array kt_gram_array_chk u_array_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .issue_token(issue_token),
+    .sum_token  (sum_token)
+);
