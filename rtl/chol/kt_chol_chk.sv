@@ -90,7 +90,7 @@ module kt_chol_chk
 
   a_rsp_known :
   assert property (rsp_valid |-> !$isunknown(
-      {rsp_slot, rsp_row, rsp_last, rsp_loaded, rsp_failed}
+      {rsp_slot, rsp_row, rsp_last, rsp_loaded, rsp_failed, rsp_inv_exp}
   ));
 
   a_rsp_for_pending_slot :
