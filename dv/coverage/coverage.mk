@@ -7,9 +7,10 @@ COV_VERILATOR_FLAGS := $(VERILATOR_FLAGS) --coverage-line --coverage-user
 
 # Tests that never end a simulation with $finish, so they can write no coverage data: the model's
 # self-tests, case runs and header check are plain C++ or Python, every run of bfm_checker_faults
-# is meant to stop on an assertion, and top_smoke_fourstate runs in the four-state simulator.
+# is meant to stop on an assertion, and top_smoke_fourstate and chol_fourstate run in the four-state
+# simulator.
 COV_NO_DATA := model_selftest model_idft_saturation model_cases float_model regs_header bfm_checker_faults \
-               top_smoke_fourstate
+               top_smoke_fourstate chol_fourstate
 
 # The top-level tests share one testbench build, so they run one after another in a single
 # recipe. Every unit test gets its own build folder, because some share one in the normal run
