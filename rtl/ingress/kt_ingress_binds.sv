@@ -32,3 +32,11 @@ bind kt_ingress kt_ingress_chk u_ingress_chk (
     .err_ready    (err.ready),
     .err_tag      (err.tag)
 );
+
+bind kt_ingress_stream kt_ingress_stream_chk u_stream_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .chan_read  (request_next.valid && request_next.chan_en),
+    .layer_pair (request_next.layer_pair),
+    .half_layers(head.half_layers)
+);
