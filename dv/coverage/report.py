@@ -14,7 +14,7 @@ from run_tests import known_failing  # noqa: E402
 CHECKER_GLOBS = ("rtl/*/*_chk.sv", "dv/tb/*_chk.sv")
 COVER_RE = re.compile(r"\bcover\s+(property|sequence)\b")
 LABEL_RE = re.compile(r"(\w+)\s*:\s*(cover\b.*)?$")
-EXCLUSION_RE = re.compile(r"^(\S+):(\d+)(?:-(\d+))?\s+(\S.*)$")
+EXCLUSION_RE = re.compile(r"^(\S+):(\d+)(?:-(\d+))?\s+`([^`]+)`(?:\s+`([^`]+)`)?\s+([^`\s].*)$")
 
 
 def parse_records(path):
@@ -98,16 +98,35 @@ def plan_cover_points():
 
 
 def read_exclusions(path, problems):
+    """Exclusions as (file, first, last, reason). Each names the text of its first line, and of its
+    last line for a range, so that an exclusion left behind by an edit of its file fails."""
     entries = []
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
             continue
         match = EXCLUSION_RE.match(line.strip())
         if not match:
-            problems.append(f"{path.name}:{number}: not 'file:first[-last] reason'")
+            problems.append(f"{path.name}:{number}: not 'file:first[-last] `first line` [`last line`] reason'")
             continue
-        first = int(match.group(2))
-        entries.append((match.group(1), first, int(match.group(3) or first), match.group(4)))
+        name, first = match.group(1), int(match.group(2))
+        last = int(match.group(3) or first)
+        source = ROOT / name
+        if not source.is_file():
+            problems.append(f"{path.name}:{number}: {name} does not exist")
+            continue
+        text = [item.strip() for item in source.read_text().splitlines()]
+        if (last != first) != bool(match.group(5)):
+            problems.append(f"{path.name}:{number}: a range names the text of its first and last lines, "
+                            "a single line only its own")
+            continue
+        anchors = [(first, match.group(4))] + ([(last, match.group(5))] if match.group(5) else [])
+        stale = [(line_number, want) for line_number, want in anchors
+                 if line_number > len(text) or text[line_number - 1] != want]
+        for line_number, want in stale:
+            found = text[line_number - 1] if line_number <= len(text) else "past the end"
+            problems.append(f"{path.name}:{number}: {name}:{line_number} reads `{found}`, not `{want}`")
+        if not stale:
+            entries.append((name, first, last, match.group(6)))
     return entries
 
 
