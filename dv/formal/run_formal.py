@@ -51,7 +51,19 @@ def run(spec, build, timeout):
         match = re.search(r"summary: +(engine_\d+ \(.*\) returned .*|failed assertion .*|reached cover .*)", line)
         if match:
             notes.append(re.sub(r" at \S+", "", match.group(1)))
-    return name, returncode, status, time.time() - start, log, notes
+    return name, returncode, status, time.time() - start, log, notes, bound(workdir)
+
+
+def bound(workdir):
+    """The depth of a bounded proof, from the task's own configuration, or None for an unbounded one."""
+    config = workdir / "config.sby"
+    if not config.exists():
+        return None
+    options = dict(line.split(None, 1) for line in config.read_text().splitlines()
+                   if re.match(r"^(mode|depth)\s", line))
+    if options.get("mode", "").strip() != "bmc":
+        return None
+    return int(options.get("depth", "20"))
 
 
 def main():
@@ -70,8 +82,9 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run, spec, build, args.timeout) for spec in args.proofs]
         for future in concurrent.futures.as_completed(futures):
-            name, returncode, status, seconds, log, notes = future.result()
-            ok = returncode == 0
+            name, returncode, status, seconds, log, notes, depth = future.result()
+            # a run that exits cleanly without an engine verdict in its log proves nothing
+            ok = returncode == 0 and any(" returned " in note for note in notes)
             # a known issue counts only when the proof ran and found its counterexample
             if ok:
                 verdict = "PASS"
@@ -80,6 +93,10 @@ def main():
             else:
                 verdict = "FAIL"
             shown = f"{status}, expected" if ok and status == "FAIL" else status
+            if returncode == 0 and not ok:
+                shown = f"{status}, no engine verdict"
+            if depth is not None and status == "PASS":
+                shown = f"PASS to depth {depth}"
             print(f"{verdict:20s} {name:28s} {shown:14s} {seconds:7.1f} s  {log}", flush=True)
             for note in notes:
                 print(f"{'':20s}   {note}")
