@@ -4,6 +4,7 @@ import argparse
 import collections
 import pathlib
 import re
+import shutil
 import subprocess
 import sys
 
@@ -173,6 +174,9 @@ def main():
     problems, notes = [], []
 
     # MERGE
+    if shutil.which(args.tool) is None:
+        problems.append(f"missing tool: {args.tool}")
+        return finish(args, [], problems, notes, [])
     files = check_runs(args, problems, notes)
     merged = args.dir / "merged.dat"
     merged.unlink(missing_ok=True)
