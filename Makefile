@@ -72,9 +72,14 @@ lint-precoder:
 
 # MUTANTS
 # Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the tree.
-.PHONY: mutants
+.PHONY: mutants mutants-equiv
 mutants:
 	python3 dv/mutants/run.py --work $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS)
+	python3 dv/mutants/equiv.py --work $(BUILD_DIR)/mutants/equiv --jobs $(MUTANT_JOBS)
+
+# Survivors shown equivalent to the design, from dv/mutants/equiv.tsv.
+mutants-equiv:
+	python3 dv/mutants/equiv.py --work $(BUILD_DIR)/mutants/equiv --jobs $(MUTANT_JOBS)
 
 MUTANT_JOBS ?= 4
 

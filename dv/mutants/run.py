@@ -16,13 +16,21 @@ RAN = re.compile(r"^\[sim\] simulation ran$", re.M)
 
 
 def known_survivors(path):
-    """Survivors named in the known-issues list: "- Mutant ``mNN`` is waived: ..." or "... survives: ..."."""
-    waived, open_rows = {}, {}
+    """Survivors named in the known-issues list: "- Mutant ``mNN`` is waived: ...", "... is proved
+    equivalent: ..." or "... survives: ..."."""
+    found = {"is waived": {}, "is proved equivalent": {}, "survives": {}}
     for line in path.read_text().splitlines():
-        match = re.match(r"- Mutant ``(m\d+)`` (is waived|survives)", line.strip())
+        match = re.match(r"- Mutant ``(m\d+)`` (is waived|is proved equivalent|survives)", line.strip())
         if match:
-            (waived if match.group(2) == "is waived" else open_rows)[match.group(1)] = line.strip()
-    return waived, open_rows
+            found[match.group(2)][match.group(1)] = line.strip()
+    return found["is waived"], found["is proved equivalent"], found["survives"]
+
+
+def equivalence_proofs():
+    """Mutants that dv/mutants/equiv.tsv proves equivalent in make mutants."""
+    table = ROOT / "dv" / "mutants" / "equiv.tsv"
+    rows = [line.split("\t") for line in table.read_text().splitlines() if line and not line.startswith("#")]
+    return {fields[0] for fields in rows if fields[2] == "equivalent"}
 
 
 def rows():
@@ -90,13 +98,17 @@ def main():
         for row, verdict, _ in pool.map(lambda row: run(row, work, args.timeout), selected):
             verdicts[row["id"]] = verdict
             print(f"{row['id']}  {verdict:34s} {row['test']:14s} {row['path']}:{row['line']}", flush=True)
-    waived, open_rows = known_survivors(ROOT / "doc" / "known_issues.rst")
+    waived, proved, open_rows = known_survivors(ROOT / "doc" / "known_issues.rst")
+    # a proof claimed in the list counts only if make mutants runs it
+    proved = {ident: line for ident, line in proved.items() if ident in equivalence_proofs()}
     killed = sum(verdict == "killed" for verdict in verdicts.values())
     unexplained = [ident for ident, verdict in verdicts.items()
-                   if verdict != "killed" and ident not in waived and ident not in open_rows]
+                   if verdict != "killed" and ident not in waived and ident not in proved and ident not in open_rows]
     for ident, verdict in sorted(verdicts.items()):
         if verdict != "killed" and ident in waived:
             print(f"{ident}  {verdict}, waived in the known-issues list")
+        elif verdict != "killed" and ident in proved:
+            print(f"{ident}  {verdict}, proved equivalent by dv/mutants/equiv.py")
         elif verdict != "killed" and ident in open_rows:
             print(f"{ident}  {verdict}, listed as a known issue")
     print(f"{killed} of {len(verdicts)} mutants killed")
