@@ -28,6 +28,6 @@ bind kt_gram kt_gram_chk u_gram_chk (
 bind kt_gram_array kt_gram_array_chk u_array_chk (
     .clk        (clk),
     .rst_n      (rst_n),
-    .issue_token(issue_token),
-    .sum_token  (sum_token)
+    .issue_valid(issue_token.valid),
+    .sum_valid  (sum_token.valid)
 );
