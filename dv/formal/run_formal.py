@@ -97,7 +97,7 @@ def main():
                 shown = f"{status}, no engine verdict"
             if depth is not None and status == "PASS":
                 shown = f"PASS to depth {depth}"
-            print(f"{verdict:20s} {name:28s} {shown:14s} {seconds:7.1f} s  {log}", flush=True)
+            print(f"{verdict:20s} {name:28s} {shown:18s} {seconds:7.1f} s  {log}", flush=True)
             for note in notes:
                 print(f"{'':20s}   {note}")
             if ok:
