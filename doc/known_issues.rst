@@ -27,23 +27,24 @@ Targets not met or not measured
 Coverage and mutants
 --------------------
 
-``make coverage`` over every test of the merged design measured 98.6% of the RTL's lines and 98.1% of its branches, and hit 121 of the 124 cover points of the checkers. The three missed cover points:
+``make coverage`` over every test of the merged design last measured 98.6% of the RTL's lines and 98.1% of its branches, and hit 121 of the 124 cover points of the checkers. It has not been run to the end with the tests and checkers below.
 
-- Cover point ``c_saturated_output`` is missed: ``common_recip`` drives the reciprocal with every input that has bit 17 set, and none of them saturates, so only an input outside the block's contract can reach it. It is believed unreachable in use, which has not been shown by a tool.
-- Cover point ``c_w_before_aw`` is missed: the write manager never presents write data before its address in any test, because the packer always offers the request first. Holding ``AWREADY`` past ``TIMEOUT`` (``top_write_timeout``) does not reach it either.
-- Cover point ``c_fifo_full`` of the precoder's output buffer is missed: the output stalls of ``precoder`` never back the lines up until that FIFO is full.
+Three cover points were missed in the previous run, and each is now dealt with:
 
-``make mutants`` applied the 38 deliberate test bugs of ``dv/mutants/mutants.tsv`` and killed 31. Two survivors are waived as equivalent and five are open:
+- ``c_w_before_aw`` is reached in ``dma_wr``, in a phase where the memory takes W beats before their address and withholds ``AWREADY`` on most cycles. The packer always offers its request first, so no top-level test reaches it.
+- ``c_fifo_full`` of the precoder's output buffer is reached by the group ``backlog`` of ``precoder``, whose output is held back for 500 of every 600 cycles.
+- ``c_saturated_output`` of the reciprocal is now the assertion ``a_output_not_clamped``, because the clamp never acts on a normalized input. The largest result is 2^18 - 4, at an input of 2^17, and ``common_recip`` drives every normalized input.
 
-- Mutant ``m20`` is waived: the changed comparison differs only at a pivot of exactly 16 bits, where both forms give a shift of zero, so the mutant is equivalent (shown by reasoning, not by a tool).
-- Mutant ``m34`` is waived: it widens the cast of the layer count from 6 to 7 bits in an unsigned comparison with a 6-bit index, and zero extension gives the same result at either width, so the mutant is equivalent (shown by reasoning, not by a tool).
-- Mutant ``m01`` survives: removing the reset of the Gram array's token pipeline is not seen. ``gram`` checks that no output and no busy tag appear in the first 64 cycles after reset from random state, and the mutant still passes, so it may be equivalent, which has not been shown.
-- Mutant ``m03`` survives: widening the context select of a Cholesky grant is not seen by ``chol``. It may be equivalent, which has not been shown.
-- Mutant ``m23`` survives: widening a local lane array of the demapper adds lanes that are never read. It is believed equivalent, which has not been shown by a tool.
-- Mutant ``m26`` survives: enabling one more channel-bank read in the ingress stream is not seen, because the extra word read is discarded. No test checks bank read enables.
-- Mutant ``m30`` survives: a wrong reset value of the packer's request-shown flag is not seen. ``pack`` leaves reset halted with the first job started, so the halt meets the packer's first request, and the mutant still passes. It may be equivalent, which has not been shown.
+``make mutants`` (MUTANT_JOBS=2) applied the 38 deliberate test bugs of ``dv/mutants/mutants.tsv`` and killed 34, in about 4 minutes. Of the four survivors, one is proved equivalent, two are waived as equivalent by reasoning and one is open. After the mutants, ``make mutants`` runs the proofs of ``dv/mutants/equiv.tsv`` (alone as ``make mutants-equiv``), which use the equivalence passes of Yosys on the changed module, flattened with everything below it. They include ``m32``, which ``precoder`` kills, as a control whose proof must fail, and it fails at 4 of 8,825 points.
 
-Rows ``m17`` and ``m22`` have left the table, because the Cholesky MAC lines that they changed were rewritten when the multiplier was split into three slices and the accumulation became carry-save. Rows ``m05``, ``m08`` and ``m15`` follow their lines into ``kt_sched_feed.sv``, where the split of the scheduler renamed the signals and kept the logic, and row ``m24`` follows its line into ``kt_dma_port_timeout``, so it plants its fault in the read and the write manager at once while only ``dma_rd`` runs against it. Three kills rest on checker assertions alone and not on output data: ``m02`` (``a_occupancy_exact``, reached only when a job is aborted while beats are in the SME lanes), ``m35`` (``a_write_has_source`` in the store checker, because the stray store writes seen in ``sched`` rewrite the same row) and ``m39`` (``a_core_choice``, because the reversed rotation still serves every request).
+- Mutant ``m34`` is proved equivalent: it widens the cast of the layer count from 6 to 7 bits in an unsigned comparison with a 6-bit index, and zero extension gives the same result at either width. ``make mutants-equiv`` proves ``kt_precoder_out`` with the mutant equal to the design.
+- Mutant ``m23`` is waived: it widens the lane array of the demapper's FIFO word from four lanes to six. The two added lanes are never written or read, because the four lanes in use keep their bit positions and the output takes them alone. The wider word moves ``kt_fifo`` from flops to its RAM path, and ``make formal`` proves the same count, ready, valid and word order at the ports of both paths (``fifo:flops``, ``fifo:ram``). The equivalence is shown by reasoning, because the two FIFO paths do not match register for register and the equivalence passes cannot pair them.
+- Mutant ``m30`` is waived: the wrong reset value of the packer's request-shown flag lasts into the first cycle after reset only. In that cycle the request register is empty by its own reset, and the flag only keeps a held request up, so ``wr.req_valid`` is unchanged, and from the next edge on the flag follows the same logic as in the design. The equivalence is shown by reasoning. The equivalence passes were stopped on ``kt_pack`` after 12 minutes at 13 GB, because the front end flattens the packer's line buffers, which gave more than 600,000 equivalence points.
+- Mutant ``m20`` survives: the changed comparison differs only at a pivot of exactly 16 bits, where both forms give a shift of zero, so the mutant is equivalent by reasoning. It is listed as open, because two waivers are allowed and ``m23`` and ``m30`` take them. The equivalence passes gave no answer on ``kt_chol_factor`` within 20 minutes, because each bit of the partial products needs its own proof through a multiplier, so the row was taken out of ``dv/mutants/equiv.tsv``.
+
+Three survivors of the previous run are now killed. ``m01`` fails ``a_sum_token_issued`` in ``gram``, because a token left in the array's pipeline from its random start state leaves without having been issued. ``m03`` fails ``chol_fourstate``, which runs the ``chol_small`` configuration in the four-state simulator from reset alone. Its select reaches one bit past the context number and reads an unknown bit, which the random two-state start of the other Cholesky tests reads as zero. ``m26`` fails ``a_chan_read_in_tile`` in ``ingress``, because its extra read is for a layer pair past the tile.
+
+Rows ``m17`` and ``m22`` have left the table, because the Cholesky MAC lines that they changed were rewritten when the multiplier was split into three slices and the accumulation became carry-save. Rows ``m05``, ``m08`` and ``m15`` follow their lines into ``kt_sched_feed.sv``, where the split of the scheduler renamed the signals and kept the logic, and row ``m24`` follows its line into ``kt_dma_port_timeout``, so it plants its fault in the read and the write manager at once while only ``dma_rd`` runs against it. Five kills rest on checker assertions alone and not on output data: ``m01`` (``a_sum_token_issued``), ``m02`` (``a_occupancy_exact``, reached only when a job is aborted while beats are in the SME lanes), ``m26`` (``a_chan_read_in_tile``, because the extra read fills layers that the output sets to zero), ``m35`` (``a_write_has_source`` in the store checker, because the stray store writes seen in ``sched`` rewrite the same row) and ``m39`` (``a_core_choice``, because the reversed rotation still serves every request).
 
 Setup slack of the synthesized netlist
 --------------------------------------
