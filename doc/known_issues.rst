@@ -27,7 +27,9 @@ Targets not met or not measured
 Coverage and mutants
 --------------------
 
-``make coverage`` over every test of the merged design last measured 98.6% of the RTL's lines and 98.1% of its branches, and hit 121 of the 124 cover points of the checkers. It has not been run to the end with the tests and checkers below.
+``make coverage`` (JOBS=2) over every test measured 98.6% of the RTL's lines (5,731 of 5,810) and 98.1% of its branches (1,798 of 1,832), and hit all 123 cover points of the checkers. It took 66 minutes on this machine while other jobs kept it loaded, 30 of them for the Verilator build of the top-level testbench and ``top_smoke``. ``make formal`` (JOBS=2) passed its 15 tasks in 72 seconds. The IDFT and the precoder export are not yet wired to the top level on this branch, so neither figure includes them at the top level.
+
+Each exclusion of ``dv/coverage/exclusions.txt`` names the text of its first line, and of its last line for a range, and ``make coverage`` fails when the source no longer reads so there.
 
 Three cover points were missed in the previous run, and each is now dealt with:
 
