@@ -31,3 +31,10 @@ bind kt_gram kt_gram_chk u_gram_chk (
     .read_bank   (u_rows.pending.bank),
     .read_line   (u_rows.pending.line)
 );
+
+bind kt_gram_array kt_gram_array_chk u_array_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .issue_valid(issue_token.valid),
+    .sum_valid  (sum_token.valid)
+);

@@ -1,0 +1,25 @@
+// Assertions for kt_gram_array, attached by bind.
+module kt_gram_array_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic issue_valid,
+    input logic sum_valid
+);
+
+  localparam int TokenStages = 7;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // TOKEN PIPELINE
+  // Reset must empty the token pipeline. A token left from before the reset would land stray sums
+  // in a result bank and mark it ready, and the bank would then be sent with the next subcarrier.
+  a_sum_token_known :
+  assert property (!$isunknown(sum_valid));
+
+  a_sum_token_issued :
+  assert property (sum_valid |-> $past(issue_valid, TokenStages));
+
+endmodule
