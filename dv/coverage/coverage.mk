@@ -12,12 +12,15 @@ COV_VERILATOR_FLAGS := $(VERILATOR_FLAGS) --coverage-line --coverage-user
 COV_NO_DATA := model_selftest model_idft_saturation model_cases float_model regs_header bfm_checker_faults \
                top_smoke_fourstate chol_fourstate
 
-# The top-level tests share one testbench build, so they run one after another in a single
-# recipe. Every unit test gets its own build folder, because some share one in the normal run
-# (chol and chol_rate).
-COV_TOP  := $(filter $(TOP_TESTS),$(COV_TESTS))
-COV_UNIT := $(filter-out $(TOP_TESTS),$(COV_TESTS))
-COV_RUNS := $(if $(COV_TOP),cov-run-top) $(addprefix cov-run-,$(COV_UNIT))
+# The top-level tests share one testbench build, the minimal-build tests and the BFM tests one
+# each. These are made first, so that the tests can then run side by side under make -j without
+# building. Every
+# unit test gets its own build folder, because some share one in the normal run (chol and
+# chol_rate).
+COV_TOP     := $(filter $(TOP_TESTS),$(COV_TESTS))
+COV_UNIT    := $(filter-out $(TOP_TESTS),$(COV_TESTS))
+COV_RUNS    := $(addprefix cov-run-top-,$(COV_TOP)) $(addprefix cov-run-,$(COV_UNIT))
+COV_TOP_ENV := BUILD_DIR=$(COV_DIR)/top SIM=verilator 'VERILATOR_FLAGS=$(COV_VERILATOR_FLAGS)'
 
 # RUN ONE TEST
 # The run option gets a fresh file name from mktemp for every simulator run, because one test
@@ -33,14 +36,20 @@ if [ $$status = 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
 printf '%-6s %-28s %6d s  %s\n' $$verdict $(1) $$(($$(date +%s) - start)) $(COV_DIR)/data/$(1)/test.log
 endef
 
-.PHONY: coverage $(COV_RUNS)
+.PHONY: coverage cov-build-top $(COV_RUNS)
 
 coverage: $(COV_RUNS)
 	python3 dv/coverage/report.py --dir $(COV_DIR) --min $(COV_MIN) --tool $(VERILATOR_COVERAGE) \
 	    --no-data '$(COV_NO_DATA)' $(COV_TESTS)
 
-cov-run-top:
-	@$(foreach test,$(COV_TOP),$(call cov_run,$(test),top);)
+cov-build-top:
+	mkdir -p $(COV_DIR)/top
+	$(MAKE) -s $(COV_TOP_ENV) $(COV_DIR)/top/top_tb/sim $(COV_DIR)/top/top_min/sim \
+	    $(COV_DIR)/top/bfm_selftest/bfm_selftest \
+	    > $(COV_DIR)/top/build.log 2>&1 || { tail -n 20 $(COV_DIR)/top/build.log; exit 1; }
+
+$(addprefix cov-run-top-,$(COV_TOP)): cov-run-top-%: cov-build-top
+	@$(call cov_run,$*,top)
 
 $(addprefix cov-run-,$(COV_UNIT)): cov-run-%:
 	@$(call cov_run,$*,unit/$*)
