@@ -16,7 +16,7 @@ Plan review
      - Test or run
    * - A DFT-s-OFDM job on 270 RBs followed by a full CP job deadlocks, because the next job's LLRs fill the gather banks and the demapper while the transform pass waits behind them.
      - high
-     - The scheduler retires no RE of the next job while a transform pass runs, tile reads go only into reserved space, and scratch reads have priority on the sample port. Stated in the specification. The IDFT is not built, so the case cannot arise yet.
+     - The scheduler retires no RE of the next job while a transform pass runs, tile reads go only into reserved space, and scratch reads have priority on the sample port. Stated in the specification and built, with the hold asserted in the scheduler checker.
      - ``top_dfts_deadlock`` (two DFT-s-OFDM layers on 270 RBs followed at once by a full-carrier job of 8 CP-OFDM layers at 256QAM, 200 cycles of latency and 10% of ready withheld, the cycle bound checked on both jobs, both bit-exact), ``top_dfts_backup`` (the next job's tiles are read while the pass runs).
    * - A transform pass reads scratch rows whose writes are still in flight.
      - high

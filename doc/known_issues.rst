@@ -12,6 +12,7 @@ Failing tests
 Missing features
 ----------------
 
+No feature of the specification is missing from the default build. Every unit, the IDFT with its transform pass and the precoder export included, runs at the top level, and ``.ci/run`` runs the coverage and the formal proofs with the other checks.
 
 Targets not met or not measured
 -------------------------------
@@ -157,7 +158,6 @@ Weaknesses
 - The unit test of the transform pass drives every symbol-0 beat of the allocation but only one in 16 of the other beats, which carry nothing but erase flags. It checks the IDFT outputs only as far as they reach the beats unchanged, because ``make test-idft`` holds the IDFT itself.
 - The IDFT error bound is held against ``numpy.fft`` on 96 transforms of one seed (``make test-idft``) and against a direct double-precision transform on seven kinds of input at every length (``make test-model_selftest``). The IDFT has no formal proof.
 - The inputs that ``idft_cases.py`` draws cannot tell a padding stage with g = 0 from one with g = 1, because the two differ only when the stage before leaves no headroom. Of the concentrated and saturating transforms that the C++ model adds to ``make test-idft``, one (M = 900) tells them apart.
-- The precoder export drops the lines of an aborted job at its output, but still computes the job's RBs whose channel and inverse both reached it.
 - The precoder export lengthens the adaptive slot of target 1 from 120,030 to 128,018 cycles (``make perf``) while the packer writes the 33 lines of each block at 64 antennas and 8 layers as nine bursts of at most four lines. With the LLR runs these exceed the write port's burst rate (16 IDs, write responses 200 cycles after the last beat), so the small-matrix engine's output backs up. The channel tap's buffer had 128 beats in that run and held the link at times, but a four-state run of the same slot with 512 beats took as long (130,186 cycles against 130,177), so it was not the cause. With the 256-beat buffer and the packer writing up to 16 lines per burst, ``make perf`` gives 120,244 cycles per slot with the export against 120,030 without it, and the buffer peaks at 192 beats without holding the link.
 - The channel tap buffers 256 beats of 1,044 bits (about 267 kbit in a two-port RAM, not counted in the architecture's RAM table). It keeps all 16 layers of a beat, so at 8 layers half of every word is zero.
 - The taps decide on the link's beat in the cycle it is offered (context lookup by tag, the test for subcarrier 12 r + 6 and the abort bit), and the ready of the ingress and scheduler links now passes through them. These paths have not been synthesized or timed.
@@ -187,7 +187,6 @@ Weaknesses
 - The window's two banks serve the feed, the Cholesky request reader and the step reader, at most one reader per bank and cycle, so two readers whose next words share a parity wait for each other. In adaptive mode at S = 12 that is about 24 words per subcarrier at 8 layers and 60 at 16, against 33 and 82 cycles. Full promotion needs 34 and 94 words.
 - The entry information beside the store (exponents, flags, step error, layer and channel exponents) is kept in flops for 32 entries, about 5 kbit.
 - The engines of ``make test-sched`` are behavioral models that return fixed functions of each request, so the unit test checks the routing of base inverses, results, flags and order, not the step arithmetic.
-- The scratch rows, the fence, the transform-pass LLRs, the averaged SINR sums and the precoder lines of the packer are tested in ``make test-pack`` only, against a transform pass and a precoder that the testbench models. At the top level the packer's ``dfts`` and ``prec`` ports are tied off until the transform pass and the precoder export are connected.
 - The packer trusts the transform pass to send its beats in the order of the beat format. ``kt_pack_pass`` ends a layer's last line on the beat of symbol 11 that holds the last time point, and only the checker's ``a_pass_order`` catches a broken sequence.
 - The transform-pass LLRs and the precoder lines use ``kt_pack_lines`` queues of eight and 16 525-bit lines, which ``kt_fifo`` places in two-port RAMs. The synthesis figures below were taken with a precoder queue of eight lines.
 - Synthesized alone behind its flat-port wrapper (``make synth TOP=kt_pack_flat RTL_F=syn/kt_pack_flat.f``), the packer takes 54,376 cells and 34,847 um^2. The synthesis estimate with wires, clock tree and buffers meets 3,125 ps with 212 ps to spare, but the netlist itself misses it by 138 ps. Its worst path runs from the context port, which the wrapper gives an input delay of 625 ps, through the three-operand sum of a layer's LLR base in ``kt_pack_pass``. Paths from the first-beat flag of ``kt_pack_pass`` through its emit decision into the output stage of the line queue miss by up to 114 ps on unbuffered nets of high fanout. The packer has not been laid out.
