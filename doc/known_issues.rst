@@ -17,7 +17,7 @@ No feature of the specification is missing from the default build. Every unit, t
 Targets not met or not measured
 -------------------------------
 
-- A 270-RB adaptive job at 64 antennas and 8 layers takes 175,920 cycles with one DFT-s-OFDM layer and 214,399 with two (``make perf``, design figures), against 120,030 for a CP-OFDM slot of 273 RBs. The second layer adds 38,479 cycles, about one point per cycle, but the first adds about 56,000. The other 17,000 are close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles), which is a reading of the figures and has not been measured.
+- A 270-RB adaptive job at 64 antennas and 8 layers takes 175,433 cycles with one DFT-s-OFDM layer and 214,749 with two (``make perf``, design figures), against 119,969 per CP-OFDM slot of 273 RBs. The second layer adds 39,316 cycles, about one point per cycle, but the first adds about 56,000. The other 17,000 are close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles), which is a reading of the figures and has not been measured.
 - Adaptive mode with every step promoted is to run no slower than exact mode. It takes 0.4% longer on the full carrier (``make perf``) and 3.9% longer on 24 RBs (``top_promotion_rate``, listed above).
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 3 ps to spare (``make synth``), which is less than the spread of the estimate between runs. Six units miss the clock on the unbuffered netlist. The section below gives the figures per unit.
 - Layout (``make pnr``) has not been run on any unit, and hold is not timed at synthesis. Equivalence of routed netlists and the synthesized-netlist simulation from X are therefore not run either.
@@ -158,7 +158,7 @@ Weaknesses
 - The unit test of the transform pass drives every symbol-0 beat of the allocation but only one in 16 of the other beats, which carry nothing but erase flags. It checks the IDFT outputs only as far as they reach the beats unchanged, because ``make test-idft`` holds the IDFT itself.
 - The IDFT error bound is held against ``numpy.fft`` on 96 transforms of one seed (``make test-idft``) and against a direct double-precision transform on seven kinds of input at every length (``make test-model_selftest``). The IDFT has no formal proof.
 - The inputs that ``idft_cases.py`` draws cannot tell a padding stage with g = 0 from one with g = 1, because the two differ only when the stage before leaves no headroom. Of the concentrated and saturating transforms that the C++ model adds to ``make test-idft``, one (M = 900) tells them apart.
-- The precoder export lengthens the adaptive slot of target 1 from 120,030 to 128,018 cycles (``make perf``) while the packer writes the 33 lines of each block at 64 antennas and 8 layers as nine bursts of at most four lines. With the LLR runs these exceed the write port's burst rate (16 IDs, write responses 200 cycles after the last beat), so the small-matrix engine's output backs up. The channel tap's buffer had 128 beats in that run and held the link at times, but a four-state run of the same slot with 512 beats took as long (130,186 cycles against 130,177), so it was not the cause. With the 256-beat buffer and the packer writing up to 16 lines per burst, ``make perf`` gives 120,244 cycles per slot with the export against 120,030 without it, and the buffer peaks at 192 beats without holding the link.
+- With the precoder export on both jobs, ``make perf`` measures 120,284 cycles per slot against 119,969 without it, but its two jobs draw channels of their own (860 steps promoted against 1,101), so the two figures do not compare like for like. On the same channels, a four-state run of the slot before the final merge took 119,796 cycles with the export and 119,854 without it. While the packer wrote the 33 lines of each block at 64 antennas and 8 layers as bursts of at most four lines, the slot took 128,018 cycles, because those bursts with the LLR runs exceeded the write port's burst rate (16 IDs, write responses 200 cycles after the last beat). The packer now writes bursts of up to 16 lines, and the channel tap's buffer peaks at 192 of its 256 beats without holding the link.
 - The channel tap buffers 256 beats of 1,044 bits (about 267 kbit in a two-port RAM, not counted in the architecture's RAM table). It keeps all 16 layers of a beat, so at 8 layers half of every word is zero.
 - The taps decide on the link's beat in the cycle it is offered (context lookup by tag, the test for subcarrier 12 r + 6 and the abort bit), and the ready of the ingress and scheduler links now passes through them. These paths have not been synthesized or timed.
 - Of the channel tap's two drop rules, only the drop of an aborted job's channel with no inverse waiting has been seen in a run, of ``top_errors`` with the export bit set on every job, which is not a committed test. The drop of a channel while the key of a later inverse waits (cover point ``c_drop_behind_inverse``) needs an abort that falls while the precoder still waits for the channel of an earlier RB of the job, and it was not seen in that run.
@@ -191,3 +191,5 @@ Weaknesses
 - The transform-pass LLRs and the precoder lines use ``kt_pack_lines`` queues of eight and 16 525-bit lines, which ``kt_fifo`` places in two-port RAMs. The synthesis figures below were taken with a precoder queue of eight lines.
 - Synthesized alone behind its flat-port wrapper (``make synth TOP=kt_pack_flat RTL_F=syn/kt_pack_flat.f``), the packer takes 54,376 cells and 34,847 um^2. The synthesis estimate with wires, clock tree and buffers meets 3,125 ps with 212 ps to spare, but the netlist itself misses it by 138 ps. Its worst path runs from the context port, which the wrapper gives an input delay of 625 ps, through the three-operand sum of a layer's LLR base in ``kt_pack_pass``. Paths from the first-beat flag of ``kt_pack_pass`` through its emit decision into the output stage of the line queue miss by up to 114 ps on unbuffered nets of high fanout. The packer has not been laid out.
 - The fault map of a job with DFT-s-OFDM layers is written during retirement, before the transform pass ends, and only its status record waits for the pass.
+- The Verilator build of the top-level testbench took 37 minutes on this machine (``make perf``), 35 of them in the C++ compile, and most of that in one 27 MB file whose main part is the coroutine that holds the testbench's test program. Every test task of the top-level testbench is compiled into it, so the build grows with each test file. ``make coverage`` pays the same build once.
+- The transform pass and the small-matrix engine each end their output FIFO with the same discard of an aborted job's head beat (``kt_dfts_pass.sv`` and ``kt_sme.sv``). The two are kept apart, because the engine's copy shares its register block with the engine's occupancy count.
