@@ -12,7 +12,7 @@ Failing tests
 Missing features
 ----------------
 
-No feature of the specification is missing from the default build. Every unit, the IDFT with its transform pass and the precoder export included, runs at the top level, and ``.ci/run`` runs the coverage and the formal proofs with the other checks.
+No feature of the specification is missing from the default build. Every unit, the IDFT with its transform pass and the precoder export included, runs at the top level, and ``.ci/run`` runs the formal proofs with the other checks. ``make coverage`` stays outside ``.ci/run``, because it fails on the merged design (below).
 
 Targets not met or not measured
 -------------------------------
@@ -25,7 +25,13 @@ Targets not met or not measured
 Coverage and mutants
 --------------------
 
-``make coverage`` (JOBS=2) over every test measured 98.6% of the RTL's lines (5,731 of 5,810) and 98.1% of its branches (1,798 of 1,832), and hit all 123 cover points of the checkers. It took 66 minutes on this machine while other jobs kept it loaded, 30 of them for the Verilator build of the top-level testbench and ``top_smoke``. ``make formal`` (JOBS=2) passed its 15 tasks in 72 seconds. The IDFT and the precoder export are not yet wired to the top level on this branch, so neither figure includes them at the top level.
+``make -j4 coverage JOBS=4`` on the merged design measured 98.8% of the RTL's lines (6,491 of 6,567) and 98.4% of its branches (2,076 of 2,110), above the 90% asked for, and hit 143 of the 147 cover points of the checkers, so the target fails. It took 49 minutes on this machine, most of them for the Verilator build of the top-level testbench. Coverage therefore stays outside ``.ci/run``, where it would fail every run. What fails:
+
+- The unit test ``dfts_pass`` fails under Verilator: from cycle 94 on, rho_bar of layers 1 to 3 and the LLR scale of the transform beats differ from the testbench's values. The same test passes in the four-state simulator of ``make test``, but its comparisons with ``!=`` let an unknown value pass, so that pass does not show the values are right. Every top-level DFT-s-OFDM test passes bit-exact against the model in both simulators. The cause has not been found.
+- Cover point ``c_beat_stalled`` of the transform pass checker is missed in that run, because only the failing ``dfts_pass`` stalls the pass's output.
+- Cover points ``c_buffer_full``, ``c_link_held_by_tap`` and ``c_drop_behind_inverse`` of the precoder's channel tap are missed. The tap's 256-beat buffer peaks at 192 beats in the tests, and no test aborts a job while the precoder still waits for the channel of an earlier RB of the job. A test that stalls the precoder long enough to fill the buffer is not written.
+
+``make formal`` passes its 15 tasks on the merged design and runs in ``.ci/run``.
 
 Each exclusion of ``dv/coverage/exclusions.txt`` names the text of its first line, and of its last line for a range, and ``make coverage`` fails when the source no longer reads so there.
 
