@@ -35,43 +35,41 @@ module kt_prec_chan_tap
   } beat_t;
 
   // FORK
-  // Both sides must take a wanted beat before the link moves on. A side that
-  // has taken it waits with its valid low, so neither side sees a withdrawn beat.
-  logic gram_taken;
   logic hold_taken;
   logic hold_open;  // rest of a subcarrier whose first beat was taken
   logic want;
   logic hold_ready;
   logic hold_take;
-  logic gram_take;
+  logic hold_valid;
 
   assign want = ctx.ctx[up.flags.tag].precoder_en && kt_prec_rb_center(up.flags.sc)
       && (hold_open || !ctx.abort[up.flags.tag]);
 
-  assign gram.valid = up.valid && !gram_taken;
+  kt_prec_fork u_fork (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (up.valid),
+      .in_ready    (up.ready),
+      .want        (want),
+      .first_valid (gram.valid),
+      .first_ready (gram.ready),
+      .second_valid(hold_valid),
+      .second_ready(hold_ready),
+      .second_taken(hold_taken)
+  );
+
   assign gram.flags = up.flags;
   assign gram.pair  = up.pair;
   assign gram.last  = up.last;
   assign gram.h     = up.h;
   assign gram.y     = up.y;
 
-  assign gram_take = gram.valid && gram.ready;
-  assign hold_take = up.valid && want && !hold_taken && hold_ready;
-  assign up.ready = rst_n && (gram_taken || gram.ready) && (!want || hold_taken || hold_ready);
+  assign hold_take = hold_valid && hold_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      gram_taken <= 1'b0;
-      hold_taken <= 1'b0;
-      hold_open  <= 1'b0;
+      hold_open <= 1'b0;
     end else begin
-      if (up.valid && up.ready) begin
-        gram_taken <= 1'b0;
-        hold_taken <= 1'b0;
-      end else begin
-        gram_taken <= gram_taken || gram_take;
-        hold_taken <= hold_taken || hold_take;
-      end
       if (hold_take) begin
         hold_open <= !up.last;
       end

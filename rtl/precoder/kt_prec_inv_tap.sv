@@ -17,12 +17,10 @@ module kt_prec_inv_tap
   logic [KtTagW-1:0] tag;
   logic [ KtScW-1:0] sc;
   logic [       4:0] layers;
-  logic         sme_taken;
   logic         prec_taken;
   logic         prec_open;  // rows 1 to U-1 of an inverse whose row 0 was taken
   logic         row0_held;  // row 0 offered to the precoder and not yet taken
   logic         want;
-  logic         sme_take;
   logic         prec_take;
   logic         row_last;
 
@@ -39,7 +37,19 @@ module kt_prec_inv_tap
       && !ctx.abort[tag]));
 
   // FORK
-  assign sme.valid = up.valid && !sme_taken;
+  kt_prec_fork u_fork (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (up.valid),
+      .in_ready    (up.ready),
+      .want        (want),
+      .first_valid (sme.valid),
+      .first_ready (sme.ready),
+      .second_valid(prec.valid),
+      .second_ready(prec.ready),
+      .second_taken(prec_taken)
+  );
+
   assign sme.info  = up.info;
   assign sme.slot  = up.slot;
   assign sme.is_mf = up.is_mf;
@@ -47,7 +57,6 @@ module kt_prec_inv_tap
   assign sme.last  = up.last;
   assign sme.data  = up.data;
 
-  assign prec.valid = up.valid && want && !prec_taken;
   assign prec.info  = up.info;
   assign prec.slot  = up.slot;
   assign prec.is_mf = 1'b0;
@@ -55,24 +64,13 @@ module kt_prec_inv_tap
   assign prec.last  = row_last;
   assign prec.data  = up.data;
 
-  assign sme_take  = sme.valid && sme.ready;
   assign prec_take = prec.valid && prec.ready;
-  assign up.ready  = rst_n && (sme_taken || sme.ready) && (!want || prec_taken || prec.ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sme_taken  <= 1'b0;
-      prec_taken <= 1'b0;
-      prec_open  <= 1'b0;
-      row0_held  <= 1'b0;
+      prec_open <= 1'b0;
+      row0_held <= 1'b0;
     end else begin
-      if (up.valid && up.ready) begin
-        sme_taken  <= 1'b0;
-        prec_taken <= 1'b0;
-      end else begin
-        sme_taken  <= sme_taken || sme_take;
-        prec_taken <= prec_taken || prec_take;
-      end
       if (prec_take) begin
         prec_open <= !row_last;
       end
