@@ -50,6 +50,13 @@ module tb_dfts_pass;
     if (errors > 20) $fatal(1, "dfts_pass: too many errors");
   endtask
 
+  always @(posedge clk) begin
+    if (rst_n && $isunknown({busy_tag, hold.done_valid, rd.req_valid})) begin
+      error($sformatf("control output unknown: busy_tag %b done %b read %b", busy_tag,
+                      hold.done_valid, rd.req_valid));
+    end
+  end
+
   // REFERENCE
   // Written from the transform-pass and gain sections of the arithmetic note.
   function automatic int nbits(longint value);
@@ -180,13 +187,14 @@ module tb_dfts_pass;
   end
 
   always @(posedge clk) begin
-    if (rst_n && rd.req_valid && rd.req_ready) begin
+    if (rst_n && rd.req_valid === 1'b1 && rd.req_ready) begin
       request_t r;
+      if ($isunknown({rd.req_addr, rd.req_beats, rd.req_route})) error("read request unknown");
       r.addr = longint'(rd.req_addr);
       r.beats = int'(rd.req_beats);
       r.route = rd.req_route;
       r.due = cycle + $urandom_range(20, 200);
-      if (rd.req_route.tag != KtTagW'(job.tag)) error("read of another tag");
+      if (rd.req_route.tag !== KtTagW'(job.tag)) error("read of another tag");
       pending.push_back(r);
     end
   end
@@ -194,7 +202,8 @@ module tb_dfts_pass;
   int serving = -1;
 
   always @(posedge clk) begin
-    rd.rsp_valid <= 1'b0;
+    logic rsp_valid;
+    rsp_valid = 1'b0;
     if (serving < 0 && pending.size() != 0) begin
       int pick;
       pick = $urandom_range(0, pending.size() - 1);
@@ -210,7 +219,7 @@ module tb_dfts_pass;
       for (int w = 0; w < BeatBytes / 4; w++) begin
         data[32*w+:32] = scratch_word(pending[serving].addr + 4 * w);
       end
-      rd.rsp_valid <= 1'b1;
+      rsp_valid = 1'b1;
       rd.rsp_data <= data;
       rd.rsp_route <= pending[serving].route;
       pending[serving].route.beat++;
@@ -221,6 +230,7 @@ module tb_dfts_pass;
         serving = -1;
       end
     end
+    rd.rsp_valid <= rsp_valid;
   end
 
   // FEED MONITOR
@@ -245,7 +255,8 @@ module tb_dfts_pass;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.feed.valid && u_dut.feed.ready && !ctx.abort[job.tag]) begin
+    if (rst_n && $isunknown({u_dut.feed.valid, u_dut.feed.ready})) error("IDFT input handshake unknown");
+    if (rst_n && u_dut.feed.valid === 1'b1 && u_dut.feed.ready === 1'b1 && !ctx.abort[job.tag]) begin
       logic [31:0] want;
       if (feed_done) begin
         error("IDFT input after the last row");
@@ -254,11 +265,11 @@ module tb_dfts_pass;
         if (feed_points == 0) feed_first = cycle;
         feed_points++;
         feed_last_cycle = cycle;
-        if ({u_dut.feed.im, u_dut.feed.re} != want) begin
+        if ({u_dut.feed.im, u_dut.feed.re} !== want) begin
           error($sformatf("IDFT input layer %0d symbol %0d point %0d: %h, want %h", feed_layer,
                           feed_symbol, feed_k, {u_dut.feed.im, u_dut.feed.re}, want));
         end
-        if (u_dut.feed.last != (feed_k == 12 * job.rb_count - 1)) error("IDFT input last misplaced");
+        if (u_dut.feed.last !== (feed_k == 12 * job.rb_count - 1)) error("IDFT input last misplaced");
         feed_k++;
         if (feed_k == 12 * job.rb_count) begin
           feed_k = 0;
@@ -272,21 +283,27 @@ module tb_dfts_pass;
   logic [31:0] results[$];
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.result.valid && u_dut.result.ready && !ctx.abort[u_dut.result.tag]) begin
-      results.push_back({u_dut.result.im, u_dut.result.re});
+    if (rst_n && $isunknown({u_dut.result.valid, u_dut.result.ready})) begin
+      error("IDFT output handshake unknown");
+    end
+    if (rst_n && u_dut.result.valid === 1'b1 && u_dut.result.ready === 1'b1) begin
+      if ($isunknown(u_dut.result.tag)) error("IDFT output tag unknown");
+      else if (!ctx.abort[u_dut.result.tag]) results.push_back({u_dut.result.im, u_dut.result.re});
     end
   end
 
   // SINR PULSES
   always @(posedge clk) begin
-    if (rst_n && link.sinr_valid) begin
+    if (rst_n && $isunknown(link.sinr_valid)) error("SINR valid unknown");
+    if (rst_n && link.sinr_valid === 1'b1) begin
       int l;
+      if ($isunknown({link.sinr_tag, link.sinr_layer, link.sinr_rho})) error("SINR pulse unknown");
       l = int'(link.sinr_layer);
-      if (link.sinr_tag != KtTagW'(job.tag)) error("SINR pulse of another tag");
+      if (link.sinr_tag !== KtTagW'(job.tag)) error("SINR pulse of another tag");
       if (!job.dfts[l] || l >= job.layers) error($sformatf("SINR pulse of layer %0d", l));
       if (sinr_seen[l]) error($sformatf("second SINR pulse of layer %0d", l));
       if (beats_seen != 0) error("SINR pulse after a transform beat");
-      if (int'(link.sinr_rho) != expect_layer[l].rho) begin
+      if (link.sinr_rho !== KtRhoW'(expect_layer[l].rho)) begin
         error($sformatf("rho_bar of layer %0d: %0d, want %0d", l, link.sinr_rho,
                         expect_layer[l].rho));
       end
@@ -305,35 +322,45 @@ module tb_dfts_pass;
   end
 
   always @(posedge clk) begin
-    if (rst_n && out.valid && out.ready && !ctx.abort[out.tag]) begin
+    if (rst_n && $isunknown(out.valid)) error("beat valid unknown");
+    if (rst_n && out.valid === 1'b1 && $isunknown(out.tag)) error("beat tag unknown");
+    if (rst_n && out.valid === 1'b1 && out.ready && !$isunknown(out.tag) && !ctx.abort[out.tag]) begin
       bit last_beat;
       beats_seen++;
+      if ($isunknown({out.sc, out.symbol, out.job_last, out.transform, out.lane})) begin
+        error("beat with unknown bits");
+      end
       last_beat = (beat_n + 4 == 12 * job.rb_count) && beat_symbol == KtSymbols - 1 &&
           (job.dfts >> (beat_layer + 1)) == 0;
-      if (!out.transform) error("beat without transform");
-      if (out.tag != KtTagW'(job.tag)) error("beat of another tag");
-      if (int'(out.symbol) != beat_symbol || int'(out.sc) != beat_n) begin
+      if (out.transform !== 1'b1) error("beat without transform");
+      if (out.tag !== KtTagW'(job.tag)) error("beat of another tag");
+      if (out.symbol !== KtSymbolW'(beat_symbol) || out.sc !== KtScW'(beat_n)) begin
         error($sformatf("beat symbol %0d sc %0d, want %0d %0d", out.symbol, out.sc, beat_symbol,
                         beat_n));
       end
-      if (out.job_last != last_beat) error("job_last misplaced");
+      if (out.job_last !== last_beat) error("job_last misplaced");
       if (!sinr_seen[beat_layer]) error("beat before the SINR pulse of its layer");
       for (int k = 0; k < KtLanesPerBeat; k++) begin
         logic [31:0] want;
-        want = results.size() != 0 ? results.pop_front() : 'x;
-        if (!out.lane[k].valid || int'(out.lane[k].layer) != beat_layer) begin
+        if (results.size() == 0) begin
+          error($sformatf("lane %0d without an IDFT output", k));
+          want = '0;
+        end else begin
+          want = results.pop_front();
+        end
+        if (out.lane[k].valid !== 1'b1 || out.lane[k].layer !== KtLayerW'(beat_layer)) begin
           error($sformatf("lane %0d layer %0d, want %0d", k, out.lane[k].layer, beat_layer));
         end
         if (out.lane[k].x !== want) error($sformatf("lane %0d x %h, want %h", k, out.lane[k].x, want));
-        if (int'(out.lane[k].modulation) != job.modulation[beat_layer]) error("lane modulation");
-        if (out.lane[k].erase != erased[beat_layer][beat_symbol]) begin
+        if (out.lane[k].modulation !== kt_mod_e'(job.modulation[beat_layer])) error("lane modulation");
+        if (out.lane[k].erase !== erased[beat_layer][beat_symbol]) begin
           error($sformatf("erase of layer %0d symbol %0d", beat_layer, beat_symbol));
         end
-        if (int'(out.lane[k].mu) != expect_layer[beat_layer].mu ||
-            int'(out.lane[k].scale) != expect_layer[beat_layer].scale ||
-            int'(out.lane[k].shift) != expect_layer[beat_layer].shift) begin
+        if (out.lane[k].mu !== KtMuW'(expect_layer[beat_layer].mu) ||
+            out.lane[k].scale !== KtScaleW'(expect_layer[beat_layer].scale) ||
+            out.lane[k].shift !== KtShiftW'(expect_layer[beat_layer].shift)) begin
           error($sformatf("layer %0d mu %0d scale %0d shift %0d, want %0d %0d %0d", beat_layer,
-                          out.lane[k].mu, out.lane[k].scale, $signed(out.lane[k].shift),
+                          out.lane[k].mu, out.lane[k].scale, int'(out.lane[k].shift),
                           expect_layer[beat_layer].mu, expect_layer[beat_layer].scale,
                           expect_layer[beat_layer].shift));
         end
@@ -354,6 +381,10 @@ module tb_dfts_pass;
   end
 
   // JOB SEQUENCE
+  // Every driven signal is written at most once per clock edge. The Verilator
+  // release in use keeps the first of two nonblocking writes that a suspended
+  // process makes to one variable in one time step, where the language keeps
+  // the last, and a valid lowered after one beat then hid the next beat.
   task automatic set_context();
     kt_ctx_t c = '0;
     c.layers = 5'(job.layers);
@@ -362,8 +393,9 @@ module tb_dfts_pass;
     c.llr_scale = 16'(job.llr_scale);
     c.scratch_addr = KtAddrW'(job.base);
     for (int l = 0; l < KtMaxLayers; l++) c.modulation[l] = 2'(job.modulation[l]);
-    ctx.ctx[job.tag] = c;
-    ctx.valid[job.tag] = 1'b1;
+    ctx.ctx[job.tag] <= c;
+    ctx.valid[job.tag] <= 1'b1;
+    @(posedge clk);
   endtask
 
   function automatic int draw_mu();
@@ -396,13 +428,16 @@ module tb_dfts_pass;
     tap.valid <= 1'b1;
     tap.ready <= 1'b1;
     @(posedge clk);
-    tap.valid <= 1'b0;
-    if ($urandom_range(0, 3) == 0) @(posedge clk);
+    if ($urandom_range(0, 3) == 0) begin
+      tap.valid <= 1'b0;
+      @(posedge clk);
+    end
   endtask
 
   task automatic run_job(job_t j);
     int groups;
     int length;
+    @(posedge clk);
     job = j;
     length = 12 * job.rb_count;
     groups = (job.layers + 3) / 4;
@@ -443,6 +478,7 @@ module tb_dfts_pass;
         end
       end
     end
+    tap.valid <= 1'b0;
     for (int l = 0; l < KtMaxLayers; l++) begin
       expect_layer[l] = layer_ref(sums[l], job.rb_count, job.modulation[l], job.llr_scale);
     end
@@ -459,9 +495,9 @@ module tb_dfts_pass;
       repeat ($urandom_range(0, 300)) @(posedge clk);
       ctx.abort[job.tag] <= 1'b1;
       @(posedge clk);
-      while (busy_tag[job.tag]) @(posedge clk);
+      while (busy_tag[job.tag] !== 1'b0) @(posedge clk);
       repeat (20) @(posedge clk);
-      if (out.valid && out.tag == KtTagW'(job.tag)) error("beat offered after the aborted pass");
+      if (out.valid !== 1'b0 && out.tag === KtTagW'(job.tag)) error("beat offered after the aborted pass");
       ctx.abort[job.tag] <= 1'b0;
       ctx.valid[job.tag] <= 1'b0;
       $display("[tb] job tag %0d N %0d aborted after %0d beats", job.tag, job.rb_count, beats_seen);
@@ -480,7 +516,7 @@ module tb_dfts_pass;
 
     // the last LLR reaches the packer
     repeat ($urandom_range(3, 30)) @(posedge clk);
-    if (hold.done_valid) error("pass done before its last LLR");
+    if (hold.done_valid !== 1'b0) error("pass done before its last LLR");
     llr_tap.valid <= 1'b1;
     llr_tap.ready <= 1'b1;
     llr_tap.transform <= 1'b1;
@@ -489,9 +525,9 @@ module tb_dfts_pass;
     @(posedge clk);
     llr_tap.valid <= 1'b0;
     @(posedge clk);
-    if (!hold.done_valid || hold.done_tag != KtTagW'(job.tag)) error("no done pulse");
+    if (hold.done_valid !== 1'b1 || hold.done_tag !== KtTagW'(job.tag)) error("no done pulse");
     repeat (3) @(posedge clk);
-    if (busy_tag != '0) error($sformatf("busy_tag %b after the pass", busy_tag));
+    if (busy_tag !== '0) error($sformatf("busy_tag %b after the pass", busy_tag));
     ctx.valid[job.tag] <= 1'b0;
     $display("[tb] job tag %0d U %0d N %0d layers %h: %0d beats", job.tag, job.layers,
              job.rb_count, job.dfts, beats_seen);
