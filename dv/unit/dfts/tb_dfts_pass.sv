@@ -603,8 +603,8 @@ module tb_dfts_pass;
       run_job(j);
     end
 
-    if (errors == 0) $display("tb_dfts_pass: PASS");
-    else $display("tb_dfts_pass: FAIL with %0d errors", errors);
+    if (errors != 0) $fatal(1, "tb_dfts_pass: FAIL with %0d errors", errors);
+    $display("tb_dfts_pass: PASS");
     $finish;
   end
 
