@@ -12,7 +12,7 @@ Failing tests
 Missing features
 ----------------
 
-No feature of the specification is missing from the default build. Every unit, the IDFT with its transform pass and the precoder export included, runs at the top level, and ``.ci/run`` runs the formal proofs with the other checks. ``make coverage`` stays outside ``.ci/run``, because it fails on the merged design (below).
+No feature of the specification is missing from the default build. Every unit, the IDFT with its transform pass and the precoder export included, runs at the top level, and ``.ci/run`` runs the formal proofs with the other checks. ``make coverage`` stays outside ``.ci/run``, because its last full run on the merged design failed (below).
 
 Targets not met or not measured
 -------------------------------
@@ -25,11 +25,10 @@ Targets not met or not measured
 Coverage and mutants
 --------------------
 
-``make -j4 coverage JOBS=4`` on the merged design measured 98.8% of the RTL's lines (6,491 of 6,567) and 98.4% of its branches (2,076 of 2,110), above the 90% asked for, and hit 143 of the 147 cover points of the checkers, so the target fails. It took 49 minutes on this machine, most of them for the Verilator build of the top-level testbench. Coverage therefore stays outside ``.ci/run``, where it would fail every run. What fails:
+``make -j4 coverage JOBS=4`` on the merged design measured 98.8% of the RTL's lines (6,491 of 6,567) and 98.4% of its branches (2,076 of 2,110), above the 90% asked for, and hit 143 of the 147 cover points of the checkers, so the target failed. It took 49 minutes on this machine, most of them for the Verilator build of the top-level testbench. The four misses have been dealt with since, but the full run has not been repeated, so whether it now passes is not known. Coverage stays outside ``.ci/run`` until it does.
 
-- The unit test ``dfts_pass`` fails under Verilator: from cycle 94 on, rho_bar of layers 1 to 3 and the LLR scale of the transform beats differ from the testbench's values. The same test passes in the four-state simulator of ``make test``, but its comparisons with ``!=`` let an unknown value pass, so that pass does not show the values are right. Every top-level DFT-s-OFDM test passes bit-exact against the model in both simulators. The cause has not been found.
-- Cover point ``c_beat_stalled`` of the transform pass checker is missed in that run, because only the failing ``dfts_pass`` stalls the pass's output.
-- Cover points ``c_buffer_full``, ``c_link_held_by_tap`` and ``c_drop_behind_inverse`` of the precoder's channel tap are missed. The tap's 256-beat buffer peaks at 192 beats in the tests, and no test aborts a job while the precoder still waits for the channel of an earlier RB of the job. A test that stalls the precoder long enough to fill the buffer is not written.
+- The unit test ``dfts_pass`` failed under Verilator, with wrong rho_bar and LLR scales from cycle 94 on. The RTL was not at fault. The testbench lowered the tap's valid after a beat and raised it again for the next beat in the same time step, both with nonblocking assignments from one suspended process. The Verilator release in use (5.052) keeps the first of two such writes, where the language keeps the last, so every beat that followed another without a gap was hidden and the sums of mu missed most of their terms. The testbench now writes each driven signal at most once per clock edge. Its comparisons use ``!==`` and it reports unknown handshakes and fields, so the four-state run checks the values too, and it fails on any error (before, it failed only past 20 errors). It passes in both simulators, and ``make coverage COV_TESTS="dfts_pass prec_tap"`` hits ``c_beat_stalled``, which only this test reaches.
+- The new unit test ``prec_tap`` hits ``c_buffer_full``, ``c_link_held_by_tap`` and ``c_drop_behind_inverse`` of the channel tap in the same run, with every line and branch of the tap. No top-level test reaches the three. In the top-level tests the buffer peaks at 192 beats, and no test aborts a job while the precoder still waits for the channel of an earlier RB of the job.
 
 ``make formal`` passes its 15 tasks on the merged design and runs in ``.ci/run``.
 
@@ -159,7 +158,7 @@ Weaknesses
 - Synthesis of the IDFT reports two nets that drive many register inputs, one of them 342 inputs of the lane root registers, and leaves their buffers to layout.
 - The IDFT relies on its source for a supported N_RB, a stable length over the transform and ``last`` on the M-th point. Only the checker's assertions catch a broken contract, and the unit does not recover from one. The transform pass keeps the contract also when a job is aborted, by finishing the row in progress with whatever its buffer holds.
 - The transform pass ``kt_dfts_pass`` synthesized alone with its IDFT (``make synth TOP=kt_dfts_pass RTL_F=rtl/idft/kt_dfts_unit.f``) meets 3,125 ps with 153.9 ps of worst slack in the netlist, in the IDFT, and with 5 ps by the synthesis estimate with wires, clock tree and buffers. Outside the IDFT the worst slack is 258.4 ps, in its copy of the SME's gain unit. Hold has not been timed and the unit has not been laid out.
-- The transform pass costs one idle cycle per row, so a job with N = 1 streams 0.86 points per cycle into the IDFT (``make test-dfts_pass``). Rows are not aligned to the 128-byte beat, and a beat that holds the end of one row and the start of the next is read twice.
+- The transform pass costs one idle cycle per row, so a job with N = 1 streams 0.87 points per cycle into the IDFT (``make test-dfts_pass``). Rows are not aligned to the 128-byte beat, and a beat that holds the end of one row and the start of the next is read twice.
 - The transform pass keeps one set of sums and one erase map, and relies on the scheduler hold to keep every other job off the SME link until its pass is done. The checker asserts this (``a_collector_alone``), and the pass would restart its sums for a new job that broke it.
 - The unit test of the transform pass drives every symbol-0 beat of the allocation but only one in 16 of the other beats, which carry nothing but erase flags. It checks the IDFT outputs only as far as they reach the beats unchanged, because ``make test-idft`` holds the IDFT itself.
 - The IDFT error bound is held against ``numpy.fft`` on 96 transforms of one seed (``make test-idft``) and against a direct double-precision transform on seven kinds of input at every length (``make test-model_selftest``). The IDFT has no formal proof.
@@ -167,7 +166,9 @@ Weaknesses
 - With the precoder export on both jobs, ``make perf`` measures 120,284 cycles per slot against 119,969 without it, but its two jobs draw channels of their own (860 steps promoted against 1,101), so the two figures do not compare like for like. On the same channels, a four-state run of the slot before the final merge took 119,796 cycles with the export and 119,854 without it. While the packer wrote the 33 lines of each block at 64 antennas and 8 layers as bursts of at most four lines, the slot took 128,018 cycles, because those bursts with the LLR runs exceeded the write port's burst rate (16 IDs, write responses 200 cycles after the last beat). The packer now writes bursts of up to 16 lines, and the channel tap's buffer peaks at 192 of its 256 beats without holding the link.
 - The channel tap buffers 256 beats of 1,044 bits (about 267 kbit in a two-port RAM, not counted in the architecture's RAM table). It keeps all 16 layers of a beat, so at 8 layers half of every word is zero.
 - The taps decide on the link's beat in the cycle it is offered (context lookup by tag, the test for subcarrier 12 r + 6 and the abort bit), and the ready of the ingress and scheduler links now passes through them. These paths have not been synthesized or timed.
-- Of the channel tap's two drop rules, only the drop of an aborted job's channel with no inverse waiting has been seen in a run, of ``top_errors`` with the export bit set on every job, which is not a committed test. The drop of a channel while the key of a later inverse waits (cover point ``c_drop_behind_inverse``) needs an abort that falls while the precoder still waits for the channel of an earlier RB of the job, and it was not seen in that run.
+- Both drop rules of the channel tap are reached only in its unit test (``prec_tap``), whose inverse side is a model that offers keys in channel order with at most four waiting. At the top level, only the drop of an aborted job's channel with no inverse waiting has been seen, in a run of ``top_errors`` with the export bit set on every job, which is not a committed test.
+- The channel tap compares the subcarrier as well as the tag of the head channel with the front key. A tap that compared the tag alone passes ``prec_tap``, because keys arrive in channel order and a tag is not reused while the tap holds one of its channels, so the subcarrier compare only guards that contract.
+- The Verilator release in use keeps the first of two nonblocking writes to one variable that a suspended process makes in one time step. A testbench driver must therefore write each signal at most once per time step. The task-based drivers of the unit and top-level testbenches were searched by a script for a write after the last wait of a task, and the callers of the seven tasks it found were read. Only ``dfts_pass`` wrote twice, and it is fixed.
 - The scratch read error of ``top_dfts_errors`` accepts as the reported address any burst start from the start of the failing row, rounded down to a 128-byte beat, up to the failing byte within its 4 KB page, because the specification does not fix how a row read is split into bursts.
 - The scratch fence monitor counts a scratch write burst as answered once its address is ``TIMEOUT`` cycles old, while the block times the response from the burst's last data beat. A scratch read issued in between is not reported.
 - After a scratch write error the scratch bytes of the failed burst's 4 KB page are not known, so the model claims no LLR of a row that reads that page. ``top_dfts_errors`` checks that every such LLR is written exactly once, not its value.
