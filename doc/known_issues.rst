@@ -27,7 +27,7 @@ Coverage and mutants
 
 ``make -j4 coverage JOBS=4`` on the merged design measured 98.8% of the RTL's lines (6,491 of 6,567) and 98.4% of its branches (2,076 of 2,110), above the 90% asked for, and hit 143 of the 147 cover points of the checkers, so the target failed. It took 49 minutes on this machine, most of them for the Verilator build of the top-level testbench. The four misses have been dealt with since, but the full run has not been repeated, so whether it now passes is not known. Coverage stays outside ``.ci/run`` until it does.
 
-- The unit test ``dfts_pass`` failed under Verilator, with wrong rho_bar and LLR scales from cycle 94 on. The RTL was not at fault. The testbench lowered the tap's valid after a beat and raised it again for the next beat in the same time step, both with nonblocking assignments from one suspended process. The Verilator release in use (5.052) keeps the first of two such writes, where the language keeps the last, so every beat that followed another without a gap was hidden and the sums of mu missed most of their terms. The testbench now writes each driven signal at most once per clock edge. Its comparisons use ``!==`` and it reports unknown handshakes and fields, so the four-state run checks the values too, and it fails on any error (before, it failed only past 20 errors). It passes in both simulators, and ``make coverage COV_TESTS="dfts_pass prec_tap"`` hits ``c_beat_stalled``, which only this test reaches.
+- The unit test ``dfts_pass`` failed under Verilator, with wrong rho_bar and LLR scales from cycle 94 on. The RTL was not at fault. The testbench lowered the tap's valid after a beat and raised it again for the next beat in the same time step, both with nonblocking assignments from one suspended process. The Verilator release in use (5.052) keeps the first of two such writes, where the language keeps the last, so every beat that followed another without a gap was hidden and the sums of mu missed most of their terms. The testbench now writes each driven signal at most once per clock edge. Its comparisons use ``!==`` and it reports unknown handshakes and fields, so no unknown value passes a check in the four-state run, and it fails on any error (before, it failed only past 20 errors). It passes in both simulators, and ``make coverage COV_TESTS="dfts_pass prec_tap"`` hits ``c_beat_stalled``, which only this test reaches.
 - The new unit test ``prec_tap`` hits ``c_buffer_full``, ``c_link_held_by_tap`` and ``c_drop_behind_inverse`` of the channel tap in the same run, with every line and branch of the tap. No top-level test reaches the three. In the top-level tests the buffer peaks at 192 beats, and no test aborts a job while the precoder still waits for the channel of an earlier RB of the job.
 
 ``make formal`` passes its 15 tasks on the merged design and runs in ``.ci/run``.
