@@ -234,6 +234,10 @@ module tb_prec_tap;
         error($sformatf("unknown control output: up ready %b gram %b prec %b busy %b", up.ready,
                         gram.valid, prec.valid, busy_tag));
       end
+      if (u_dut.hold_take && !u_dut.hold_open && ctx.abort[up.flags.tag]) begin
+        error($sformatf("channel tag %0d sc %0d copied after its job was aborted", up.flags.tag,
+                        up.flags.sc));
+      end
       if (up.valid && up.ready === 1'b1) begin
         beat_t b;
         b = tx.pop_front();
