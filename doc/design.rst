@@ -524,7 +524,7 @@ A channel waits in the buffer from its tap until row 0 of its inverse reaches th
 
 The key queue is needed because a job aborted between the two taps leaves channels without an inverse, and the unit would pair the next job's inverse with such a channel. The abort bit stays set while the channel tap holds a channel of the job, because the tap's busy bit keeps the context. An inverse offered in the cycle before its job is aborted has its key queued by the time the channel tap looks at the abort, so its channel is sent and not dropped, and the unit later drops the RB's lines by tag. The busy bits of the channel tap and of the unit go into ``pipe_busy``, and ``drop_tag`` is the abort bit of the context table.
 
-The unit test ``make test-prec_tap`` drives the channel tap alone. Its ingress side sends jobs of 16, 32 and 64 antennas with and without the export bit. Its inverse side offers the key of every wanted channel once the channel has crossed the link, unless the job is aborted by then, with at most four keys waiting. Its precoder side stalls for up to 6,000 cycles. The test checks that every beat reaches the Gram side unchanged and in order, and that the precoder side gets the wanted channels whose keys were offered, whole, in link order and each behind its own key. One job is aborted while its first RB waits at the stalled precoder side and the next job's key is offered behind it, another while a wanted channel is half across the link, and one job fills the buffer until the tap holds the link. A reset falls while the buffer holds channels, and a beat follows in the first cycle after it.
+The unit test ``make test-prec_tap`` drives the channel tap alone. Its ingress side sends jobs of 16, 32 and 64 antennas with and without the export bit. Its inverse side offers the key of every wanted channel once the channel has crossed the link, unless the job is aborted by then, with at most four keys waiting. Its precoder side stalls for up to 6,000 cycles. The test checks that every beat reaches the Gram side unchanged and in order, that the precoder side gets the wanted channels whose keys were offered, whole, in link order and each behind its own key, and that no channel of a job is copied once its abort is seen. One job is aborted while its first RB waits at the stalled precoder side and the next job's key is offered behind it, another while a wanted channel is half across the link, and one job fills the buffer until the tap holds the link. A reset falls while the buffer holds channels, and a beat follows in the first cycle after it.
 
 The unit has two RB slots, each with its own single-port RAMs: a channel RAM of 32 words of 1,024 bits (one antenna pair, all layers) and an inverse RAM of 16 rows of 576 bits. The links fill one slot while the other is computed, each link with its own slot pointer, and a slot is freed once the last line of its block has entered the output FIFO. Beats are registered before they are written, so no port drives a RAM pin.
 
