@@ -7,7 +7,25 @@ Failing tests
 -------------
 
 - Test ``model_idft_saturation`` fails: the IDFT misses the error bound of ``doc/arithmetic.rst`` on full-scale inputs whose corners add up in phase at one output. That output saturates at about 1.27 x 32,767 sqrt(M), every buffer then rounds at a step set by this peak, and the error of the other outputs reaches up to 2.2 times the RMS limit and 2.5 times the peak limit at 23 of the 53 lengths. The design gives the same outputs as the C++ model on such inputs (``make test-idft``), so the bound as written does not hold for every input, and the specification has yet to restrict it or change the stages.
-- Test ``top_promotion_rate`` fails: a 24-RB job at 64 antennas and 8 layers with every step promoted takes 12,762 cycles against 12,284 in exact mode (3.9% more), and the test allows 1% more. A promoted subcarrier needs 34 window words at 8 layers (14 for the feed, 10 each for the step and the Cholesky request) against 24 in exact mode, and the step engine adds about 90 cycles ahead of every promoted Cholesky request. On the full carrier full promotion costs 0.4% (``make perf``: 122,053 cycles against 121,525 in exact mode), so the loss is at the start and end of a short job.
+- Test ``top_promotion_rate`` fails: a 24-RB job at 64 antennas and 8 layers with every step promoted takes 12,807 cycles against 12,320 in exact mode (4.0% more), and the test allows 1% more. The Gram array delivers the subcarriers of both jobs at the same pace, so the whole loss is in the job's last group, whose base arrives five subcarriers before the last one. A trace of the test gives the following times from the arrival of the job's last subcarrier:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Event
+       - Cycles
+     * - Cholesky inverse of the last base in the store
+       - 139
+     * - first step of the group sent
+       - 140
+     * - last of the 11 steps failed, at the step engine's 26.8 cycles per request
+       - 511
+     * - its Cholesky inverse in the store
+       - 767
+     * - last subcarrier fed to the SME (299 in exact mode)
+       - 792
+
+  The group's 12 subcarriers leave in order at 24 cycles each once their inverses are known, so the last one cannot leave before 139 + 12 x 24 = 427 cycles even with no step latency and every promoted inverse ready in advance. The 1% of the test leaves 123 cycles on top of the 299 of exact mode, which is 422. The scheduler's own handshakes in this chain take at most about 25 cycles, so no change inside the scheduler meets the test. Meeting it needs a shorter Cholesky latency for the base, a faster step engine, or Cholesky inverses computed ahead of the step result. On the full carrier full promotion costs 0.4% (``make perf``: 122,053 cycles against 121,525 in exact mode).
 
 Missing features
 ----------------
@@ -18,7 +36,7 @@ Targets not met or not measured
 -------------------------------
 
 - A 270-RB adaptive job at 64 antennas and 8 layers takes 175,433 cycles with one DFT-s-OFDM layer and 214,749 with two (``make perf``, design figures), against 119,969 per CP-OFDM slot of 273 RBs. The second layer adds 39,316 cycles, about one point per cycle, but the first adds about 56,000. The other 17,000 are close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles), which is a reading of the figures and has not been measured.
-- Adaptive mode with every step promoted is to run no slower than exact mode. It takes 0.4% longer on the full carrier (``make perf``) and 3.9% longer on 24 RBs (``top_promotion_rate``, listed above).
+- Adaptive mode with every step promoted is to run no slower than exact mode. It takes 0.4% longer on the full carrier (``make perf``) and 4.0% longer on 24 RBs (``top_promotion_rate``, listed above).
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 3 ps to spare (``make synth``), which is less than the spread of the estimate between runs. Six units miss the clock on the unbuffered netlist. The section below gives the figures per unit.
 - Layout (``make pnr``) has not been run on any unit, and hold is not timed at synthesis. Equivalence of routed netlists and the synthesized-netlist simulation from X are therefore not run either.
 
@@ -189,7 +207,7 @@ Weaknesses
 - The random RBs of ``make test-model_selftest`` reach EW from -34 to -14 and channel exponents from 0 to 14. The ends of the range -59 to 9 that the specification states for the precoder exponent are not exercised.
 - The scheduler's step result buffer holds 32 rows of 640 bits (about 20 kbit) beside the inverse store, because Cholesky and step results share the store's one write port and the step response has no ready.
 - A promoted subcarrier holds its inverse-store entry from its step through its Cholesky inverse until the feed reads it, about 330 cycles at 8 layers (about 90 in the step engine and 250 in the Cholesky engine, read from a trace of ``top_promotion_rate``).
-- The step reader sends one request at a time. Before the window banks were split, a request took 34 cycles on average from start to its last row in the same trace, because it waited for the window's read port.
+- The step reader sends one request at a time. In ``top_promotion_rate`` it starts a step every 35.9 cycles on average, in pace with the Gram array, and at the end of a job the step engine (26.8 cycles per request) holds it back, not the window (read from a trace of the test).
 - The window's two banks serve the feed, the Cholesky request reader and the step reader, at most one reader per bank and cycle, so two readers whose next words share a parity wait for each other. In adaptive mode at S = 12 that is about 24 words per subcarrier at 8 layers and 60 at 16, against 33 and 82 cycles. Full promotion needs 34 and 94 words.
 - The entry information beside the store (exponents, flags, step error, layer and channel exponents) is kept in flops for 32 entries, about 5 kbit.
 - The engines of ``make test-sched`` are behavioral models that return fixed functions of each request, so the unit test checks the routing of base inverses, results, flags and order, not the step arithmetic.
