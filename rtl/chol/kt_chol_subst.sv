@@ -17,22 +17,36 @@ module kt_chol_subst
 );
 
   localparam int FractionShift = 17;
-  localparam int SliceW = 8;  // r 2^k in three slices, the lower two unsigned
-  localparam int PartW = SW + SliceW + 1;
+  localparam int SumLowW = 16;  // s = sh 2^16 + sl, sl unsigned
+  localparam int RkLowW = 12;  // r 2^k = rh 2^12 + rl, both unsigned
+  localparam int PartW = SumLowW + RkLowW + 1;
   localparam int SumW = SW + RkW + 1;
+  localparam int SplitW = SumLowW + RkLowW;  // carry-save words add in two parts at this bit
+  localparam int HighW = SumW - SplitW;
   localparam int RowW = SumW - FractionShift;
 
   typedef logic signed [SW-1:0] sum_t;
   typedef logic signed [PartW-1:0] part_t;
-  typedef logic signed [SumW-1:0] wide_t;
+  typedef logic [SumW-1:0] word_t;
   typedef logic signed [RowW-1:0] row_t;
+
+  typedef struct packed {
+    part_t high_high;  // sh rh
+    part_t high_low;   // sh rl
+    part_t low_high;   // sl rh
+    part_t low_low;    // sl rl
+  } parts_t;
+
+  function automatic word_t majority(input word_t a, input word_t b, input word_t c);
+    return (a & b) | (a & c) | (b & c);
+  endfunction
 
   // STAGE 1 PARTIAL PRODUCTS
   // The sum arrives negated and biased by 2^16 - 1, so that shifting it gives -s, and
   // M_ij = -rnd(s r_i, 17 - k_i) is (-s r_i 2^k_i + 2^16 - 1) / 2^17 rounded down.
-  // A 31 x 13 product is too slow for one stage at the slow corner, so r 2^k is split into
-  // slices of 8 bits.
-  part_t [2:0] part1[Lanes][2];  // slice 0 to 2 of r 2^k
+  // Both s and r 2^k are split in two, so that every product is 16 x 12 bits at most and the
+  // carry chain that synthesis builds for it stays short.
+  parts_t part1[Lanes][2];
   logic valid1;
   kt_chol_tag_t tag1;
 
@@ -48,20 +62,35 @@ module kt_chol_subst
     if (in_valid) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         sum_t sum[2];
+        logic [SumLowW-1:0] sum_low;
+        logic signed [SW-SumLowW-1:0] sum_high;
+        logic [RkLowW-1:0] rk_low;
+        logic [RkW-RkLowW-1:0] rk_high;
+
         sum[0] = SW'(in_acc[lane].i >>> FractionShift);
         sum[1] = SW'(in_acc[lane].q >>> FractionShift);
+        rk_low = in_rk[lane][RkLowW-1:0];
+        rk_high = in_rk[lane][RkW-1:RkLowW];
         for (int part = 0; part < 2; part++) begin
-          part1[lane][part][0] <= sum[part] * $signed({1'b0, in_rk[lane][SliceW-1:0]});
-          part1[lane][part][1] <= sum[part] * $signed({1'b0, in_rk[lane][2*SliceW-1:SliceW]});
-          part1[lane][part][2] <= sum[part] * $signed({1'b0, in_rk[lane][RkW-1:2*SliceW]});
+          sum_low = sum[part][SumLowW-1:0];
+          sum_high = sum[part][SW-1:SumLowW];
+          part1[lane][part].low_low <= $signed({1'b0, sum_low}) * $signed({1'b0, rk_low});
+          part1[lane][part].low_high <= $signed({1'b0, sum_low}) * $signed({1'b0, rk_high});
+          part1[lane][part].high_low <= part_t'(sum_high) * $signed({1'b0, rk_low});
+          part1[lane][part].high_high <= part_t'(sum_high) * $signed({1'b0, rk_high});
         end
       end
       tag1 <= in_tag;
     end
   end
 
-  // STAGE 2 SUM AND ROUND
-  row_t [1:0] row2[Lanes];
+  // STAGE 2 CARRY-SAVE SUM AND SPLIT ADD
+  // The products sl rl and sh rh do not overlap, and neither do sh rl and the rounding bias, so
+  // one row of full adders reduces the sum to two words. The words add in a low and a high part,
+  // and the high part is formed for both values of the carry between them.
+  logic [SplitW-FractionShift-1:0] low2[Lanes][2];  // bits 17 to 27 of the sum
+  logic carry2[Lanes][2];
+  logic [HighW-1:0] high2[Lanes][2][2];  // bits 28 up, without and with the carry
   logic valid2;
   // The step tag travels whole and synthesis drops the fields this stage does not use.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -80,11 +109,24 @@ module kt_chol_subst
     if (valid1) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         for (int part = 0; part < 2; part++) begin
-          wide_t sum;
-          sum = ((wide_t'(part1[lane][part][2]) <<< (2 * SliceW)) +
-                 (wide_t'(part1[lane][part][1]) <<< SliceW)) +
-              (wide_t'(part1[lane][part][0]) + wide_t'((1 << (FractionShift - 1)) - 1));
-          row2[lane][part] <= RowW'(sum >>> FractionShift);
+          word_t first;
+          word_t second;
+          word_t third;
+          word_t save_sum;
+          word_t save_carry;
+          logic [SplitW:0] low;
+
+          first = {HighW'(part1[lane][part].high_high), SplitW'(part1[lane][part].low_low)};
+          second = word_t'(part1[lane][part].low_high) << RkLowW;
+          third = {(SumW - SumLowW)'(part1[lane][part].high_low), SumLowW'((1 << (FractionShift - 1)) - 1)};
+          save_sum = first ^ second ^ third;
+          save_carry = majority(first, second, third) << 1;
+
+          low = (SplitW + 1)'(save_sum[SplitW-1:0]) + (SplitW + 1)'(save_carry[SplitW-1:0]);
+          low2[lane][part] <= low[SplitW-1:FractionShift];
+          carry2[lane][part] <= low[SplitW];
+          high2[lane][part][0] <= save_sum[SumW-1:SplitW] + save_carry[SumW-1:SplitW];
+          high2[lane][part][1] <= save_sum[SumW-1:SplitW] + save_carry[SumW-1:SplitW] + 1'b1;
         end
       end
       tag2 <= tag1;
@@ -93,10 +135,14 @@ module kt_chol_subst
 
   // STAGE 3 RANGE TEST AND ROW i
   // M_ii = r_i 2^k_i sits on the diagonal and the entries right of it are zero.
+  row_t [1:0] row2[Lanes];
   logic [Lanes-1:0] over;
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
+      for (int part = 0; part < 2; part++) begin
+        row2[lane][part] = {high2[lane][part][carry2[lane][part]], low2[lane][part]};
+      end
       over[lane] = (IdxW'(lane) < tag2.index) &&
           (row2[lane][0] > RowW'(MMax) || row2[lane][0] < -RowW'(MMax) ||
            row2[lane][1] > RowW'(MMax) || row2[lane][1] < -RowW'(MMax));
