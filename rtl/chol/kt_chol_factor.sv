@@ -23,9 +23,12 @@ module kt_chol_factor
   localparam int FractionShift = 17;
   localparam int DW = AccW - FractionShift;
   localparam int ShiftedW = CW + 5;  // column times 2^k
-  localparam int SliceW = RW / 3;  // r in three unsigned slices
-  localparam int PartW = ShiftedW + SliceW + 1;
+  localparam int ColumnLowW = FractionShift;  // c 2^k = ch 2^17 + cl, cl unsigned
+  localparam int RLowW = RW / 2;  // r = rh 2^9 + rl, both unsigned
+  localparam int PartW = ColumnLowW + RLowW + 1;
   localparam int SumW = ShiftedW + RW + 1;
+  localparam int SplitW = ColumnLowW + RLowW;  // carry-save words add in two parts at this bit
+  localparam int HighW = SumW - SplitW;
   localparam int RoundedW = SumW - FractionShift;
   localparam int PivotMax = (1 << PivotW) - 1;
   localparam int MantMax = (1 << (KtMantW - 1)) - 1;
@@ -37,6 +40,18 @@ module kt_chol_factor
   typedef logic signed [PartW-1:0] part_t;
   typedef logic signed [SumW-1:0] sum_t;
   typedef logic signed [RoundedW-1:0] rounded_t;
+  typedef logic [SumW-1:0] word_t;
+
+  typedef struct packed {
+    part_t high_high;  // ch rh
+    part_t high_low;   // ch rl
+    part_t low_high;   // cl rh
+    part_t low_low;    // cl rl
+  } parts_t;
+
+  function automatic word_t majority(input word_t a, input word_t b, input word_t c);
+    return (a & b) | (a & c) | (b & c);
+  endfunction
 
   typedef struct packed {
     logic [CtxIdW-1:0] ctx;
@@ -159,9 +174,10 @@ module kt_chol_factor
   assign tag8 = rsqrt_tag;
 
   // STAGE 9 PARTIAL PRODUCTS
-  // L_ij = sat(rnd(c r, 17 - k)) is formed as (c 2^k r + 2^16) / 2^17 with r split into three
-  // 6-bit slices, because a 30 x 10 product is too slow for one stage at the slow corner.
-  part_t [2:0] part9[Lanes][2];  // slice 0 to 2 of r
+  // L_ij = sat(rnd(c r, 17 - k)) is formed as (c 2^k r + 2^16) / 2^17. Both c 2^k and r are
+  // split in two, so that every product is 17 x 9 bits at most and the carry chain that
+  // synthesis builds for it stays short.
+  parts_t part9[Lanes][2];
   logic valid9;
   pivot_tag_t tag9;
   logic [RkW-1:0] rk9;
@@ -178,11 +194,19 @@ module kt_chol_factor
     if (rsqrt_valid) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         for (int part = 0; part < 2; part++) begin
-          for (int slice = 0; slice < 3; slice++) begin
-            part9[lane][part][slice] <= column[tag8.ctx[SelW-1:0]][lane][part] * $signed(
-                {1'b0, rsqrt_out[slice*SliceW+:SliceW]}
-            );
-          end
+          logic [ColumnLowW-1:0] column_low;
+          logic signed [ShiftedW-ColumnLowW-1:0] column_high;
+          logic [RLowW-1:0] r_low;
+          logic [RW-RLowW-1:0] r_high;
+
+          column_low = column[tag8.ctx[SelW-1:0]][lane][part][ColumnLowW-1:0];
+          column_high = column[tag8.ctx[SelW-1:0]][lane][part][ShiftedW-1:ColumnLowW];
+          r_low = rsqrt_out[RLowW-1:0];
+          r_high = rsqrt_out[RW-1:RLowW];
+          part9[lane][part].low_low <= $signed({1'b0, column_low}) * $signed({1'b0, r_low});
+          part9[lane][part].low_high <= $signed({1'b0, column_low}) * $signed({1'b0, r_high});
+          part9[lane][part].high_low <= part_t'(column_high) * $signed({1'b0, r_low});
+          part9[lane][part].high_high <= part_t'(column_high) * $signed({1'b0, r_high});
         end
       end
       tag9 <= tag8;
@@ -190,8 +214,13 @@ module kt_chol_factor
     end
   end
 
-  // STAGE 10 SUM AND ROUND
-  rounded_t [1:0] rounded10[Lanes];
+  // STAGE 10 CARRY-SAVE SUM AND SPLIT ADD
+  // The products cl rl and ch rh do not overlap, and neither do ch rl and the rounding bias, so
+  // one row of full adders reduces the sum to two words. The words add in a low and a high part,
+  // and the high part is formed for both values of the carry between them.
+  logic [SplitW-FractionShift-1:0] low10[Lanes][2];  // bits 17 to 25 of the sum
+  logic carry10[Lanes][2];
+  logic [HighW-1:0] high10[Lanes][2][2];  // bits 26 up, without and with the carry
   logic valid10;
   // k is already folded into the products
   /* verilator lint_off UNUSEDSIGNAL */
@@ -211,11 +240,24 @@ module kt_chol_factor
     if (valid9) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         for (int part = 0; part < 2; part++) begin
-          sum_t sum;
-          sum = ((sum_t'(part9[lane][part][2]) <<< (2 * SliceW)) +
-                 (sum_t'(part9[lane][part][1]) <<< SliceW)) +
-              (sum_t'(part9[lane][part][0]) + sum_t'(1 << (FractionShift - 1)));
-          rounded10[lane][part] <= RoundedW'(sum >>> FractionShift);
+          word_t first;
+          word_t second;
+          word_t third;
+          word_t save_sum;
+          word_t save_carry;
+          logic [SplitW:0] low;
+
+          first = {HighW'(part9[lane][part].high_high), SplitW'(part9[lane][part].low_low)};
+          second = word_t'(part9[lane][part].low_high) << RLowW;
+          third = {(SumW - ColumnLowW)'(part9[lane][part].high_low), ColumnLowW'(1 << (FractionShift - 1))};
+          save_sum = first ^ second ^ third;
+          save_carry = majority(first, second, third) << 1;
+
+          low = (SplitW + 1)'(save_sum[SplitW-1:0]) + (SplitW + 1)'(save_carry[SplitW-1:0]);
+          low10[lane][part] <= low[SplitW-1:FractionShift];
+          carry10[lane][part] <= low[SplitW];
+          high10[lane][part][0] <= save_sum[SumW-1:SplitW] + save_carry[SumW-1:SplitW];
+          high10[lane][part][1] <= save_sum[SumW-1:SplitW] + save_carry[SumW-1:SplitW] + 1'b1;
         end
       end
       tag10 <= tag9;
@@ -233,6 +275,16 @@ module kt_chol_factor
     end
     return KtMantW'(value);
   endfunction
+
+  rounded_t [1:0] rounded10[Lanes];
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      for (int part = 0; part < 2; part++) begin
+        rounded10[lane][part] = {high10[lane][part][carry10[lane][part]], low10[lane][part]};
+      end
+    end
+  end
 
   // A failed column is written too. The next column of its attempt may already be issued and
   // reads this word last, so it must hold a known value until the retry rewrites it.
