@@ -173,6 +173,34 @@ module kt_chol_factor
   assign rsqrt_tag_in = tag2;
   assign tag8 = rsqrt_tag;
 
+  // COLUMN SELECT
+  // The column of the step leaving the reciprocal square root is read from its context one cycle
+  // early, so that the context select does not sit in front of the multipliers. The context
+  // travels beside the root for that, one stage short of its latency.
+  localparam int RsqrtLatency = 6;
+
+  logic [RsqrtLatency-2:0] early_valid;
+  logic [CtxIdW-1:0] early_ctx[RsqrtLatency-1];
+  shifted_t [1:0] column8[Lanes];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      early_valid <= '0;
+    end else begin
+      early_valid <= {early_valid[RsqrtLatency-3:0], valid2};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    early_ctx[0] <= tag2.ctx;
+    for (int stage = 1; stage < RsqrtLatency - 1; stage++) begin
+      early_ctx[stage] <= early_ctx[stage-1];
+    end
+    if (early_valid[RsqrtLatency-2]) begin
+      column8 <= column[early_ctx[RsqrtLatency-2][SelW-1:0]];
+    end
+  end
+
   // STAGE 9 PARTIAL PRODUCTS
   // L_ij = sat(rnd(c r, 17 - k)) is formed as (c 2^k r + 2^16) / 2^17. Both c 2^k and r are
   // split in two, so that every product is 17 x 9 bits at most and the carry chain that
@@ -199,8 +227,8 @@ module kt_chol_factor
           logic [RLowW-1:0] r_low;
           logic [RW-RLowW-1:0] r_high;
 
-          column_low = column[tag8.ctx[SelW-1:0]][lane][part][ColumnLowW-1:0];
-          column_high = column[tag8.ctx[SelW-1:0]][lane][part][ShiftedW-1:ColumnLowW];
+          column_low = column8[lane][part][ColumnLowW-1:0];
+          column_high = column8[lane][part][ShiftedW-1:ColumnLowW];
           r_low = rsqrt_out[RLowW-1:0];
           r_high = rsqrt_out[RW-1:RLowW];
           part9[lane][part].low_low <= $signed({1'b0, column_low}) * $signed({1'b0, r_low});
