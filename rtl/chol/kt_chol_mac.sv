@@ -15,16 +15,15 @@ module kt_chol_mac
     input  kt_cm18_t     [Lanes-1:0] a_word,     // row j of A'
     output logic                     out_valid,
     output kt_chol_tag_t             out_tag,
-    output logic [Lanes-1:0][RkW-1:0] out_rk,    // copies of out_tag.rk, one per lane
+    output logic [Lanes-1:0][1:0][RkW-1:0] out_rk,  // copies of out_tag.rk, one per lane and component
     output kt_cacc_t     [Lanes-1:0] out_acc
 );
 
   localparam int ProdW = 2 * MW;
   localparam int InitW = AccW - 16;
   localparam int LoadShift = 17;
-  localparam int SliceW = 9;  // b = b2 2^18 + b1 2^9 + b0, b0 and b1 unsigned
-  localparam int TopW = MW - 2 * SliceW;
-  localparam int PartW = MW + SliceW + 1;
+  localparam int HalfOpW = MW / 2;  // a = ah 2^13 + al, b = bh 2^13 + bl, al and bl unsigned
+  localparam int PartW = 2 * HalfOpW + 1;
 
   // named signed element types keep array selects signed
   typedef logic signed [PartW-1:0] part_t;
@@ -45,18 +44,20 @@ module kt_chol_mac
     return negated;
   endfunction
 
-  function automatic part_t low_part(input logic signed [MW-1:0] a, input logic [SliceW-1:0] b_slice);
-    return part_t'(a) * $signed({1'b0, b_slice});
-  endfunction
-
-  function automatic part_t top_part(input logic signed [MW-1:0] a, input logic signed [TopW-1:0] b_top);
-    return part_t'(a) * part_t'(b_top);
-  endfunction
-
-  function automatic part_t [2:0] parts(input logic signed [MW-1:0] a, input logic signed [MW-1:0] b);
-    parts[0] = low_part(a, b[SliceW-1:0]);
-    parts[1] = low_part(a, b[2*SliceW-1:SliceW]);
-    parts[2] = top_part(a, b[MW-1:2*SliceW]);
+  // order: al bl, al bh, ah bl, ah bh
+  function automatic part_t [3:0] parts(input logic signed [MW-1:0] a, input logic signed [MW-1:0] b);
+    logic signed [HalfOpW:0] a_low;
+    logic signed [HalfOpW:0] b_low;
+    logic signed [HalfOpW-1:0] a_high;
+    logic signed [HalfOpW-1:0] b_high;
+    a_low = {1'b0, a[HalfOpW-1:0]};
+    b_low = {1'b0, b[HalfOpW-1:0]};
+    a_high = a[MW-1:HalfOpW];
+    b_high = b[MW-1:HalfOpW];
+    parts[0] = part_t'(a_low) * part_t'(b_low);
+    parts[1] = part_t'(a_low) * part_t'(b_high);
+    parts[2] = part_t'(a_high) * part_t'(b_low);
+    parts[3] = part_t'(a_high) * part_t'(b_high);
   endfunction
 
   // STAGE 1 OPERANDS
@@ -70,8 +71,10 @@ module kt_chol_mac
   kt_cm26_t [Lanes-1:0] b_next;
   init_t [1:0] init_next[Lanes];
 
-  kt_cm26_t [Lanes-1:0] a_op;
-  kt_cm26_t [Lanes-1:0] b_op;
+  // Every product has its own copy of both operands, because a shared operand register drives
+  // the partial products of two multipliers. keep stops synthesis from merging the copies.
+  (* keep *) logic signed [MW-1:0] a_op[Lanes][4];
+  (* keep *) logic signed [MW-1:0] b_op[Lanes][4];
   init_t [1:0] init_op[Lanes];
   logic op_valid;
   logic op_first;
@@ -139,8 +142,16 @@ module kt_chol_mac
   end
 
   always_ff @(posedge clk) begin
-    a_op <= a_next;
-    b_op <= b_next;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      a_op[lane][0] <= a_next[lane].i;
+      b_op[lane][0] <= b_next[lane].i;
+      a_op[lane][1] <= a_next[lane].q;
+      b_op[lane][1] <= b_next[lane].q;
+      a_op[lane][2] <= a_next[lane].q;
+      b_op[lane][2] <= b_next[lane].i;
+      a_op[lane][3] <= a_next[lane].i;
+      b_op[lane][3] <= b_next[lane].q;
+    end
     init_op <= init_next;
     op_first <= in_first;
     op_last <= in_last;
@@ -149,9 +160,10 @@ module kt_chol_mac
   end
 
   // STAGE 2 PARTIAL PRODUCTS
-  // Each 26 x 26 product is split into three slices of b (9, 9 and 8 bits), because a 26 x 13
-  // product misses the slow-corner clock. Index 0 to 3 is a.i b.i, a.q b.q, a.q b.i and a.i b.q.
-  part_t [2:0] part[Lanes][4];  // a times slice 0 to 2 of b
+  // Each 26 x 26 product is formed from four 13 x 13 products of the halves of a and b, because
+  // the carry chain of a 26 x 9 product nearly fills the slow-corner clock. Index 0 to 3 is
+  // a.i b.i, a.q b.q, a.q b.i and a.i b.q.
+  part_t [3:0] part[Lanes][4];
   init_t [1:0] init_part[Lanes];
   logic part_valid;
   logic part_first;
@@ -169,10 +181,9 @@ module kt_chol_mac
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      part[lane][0] <= parts(a_op[lane].i, b_op[lane].i);
-      part[lane][1] <= parts(a_op[lane].q, b_op[lane].q);
-      part[lane][2] <= parts(a_op[lane].q, b_op[lane].i);
-      part[lane][3] <= parts(a_op[lane].i, b_op[lane].q);
+      for (int index = 0; index < 4; index++) begin
+        part[lane][index] <= parts(a_op[lane][index], b_op[lane][index]);
+      end
     end
     init_part  <= init_op;
     part_first <= op_first;
@@ -190,8 +201,10 @@ module kt_chol_mac
   logic prod_conj;
   kt_chol_tag_t prod_tag;
 
-  function automatic prod_t product(input part_t [2:0] value);
-    return (prod_t'(value[2]) <<< (2 * SliceW)) + (prod_t'(value[1]) <<< SliceW) + prod_t'(value[0]);
+  // al bl and ah bh do not overlap and are joined without an adder
+  function automatic prod_t product(input part_t [3:0] value);
+    return {(ProdW - 2 * HalfOpW)'(value[3]), (2 * HalfOpW)'(value[0])} +
+        (prod_t'(value[1]) <<< HalfOpW) + (prod_t'(value[2]) <<< HalfOpW);
   endfunction
 
   always_ff @(posedge clk) begin
@@ -322,18 +335,20 @@ module kt_chol_mac
     end
   end
 
-  // The substitution tail multiplies every lane by r 2^k. Each lane gets its
+  // The substitution tail multiplies every lane by r 2^k. Each lane and component gets its
   // own copy of the register, and keep stops synthesis from merging them.
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_rk
-    (* keep *) logic [RkW-1:0] rk_copy;
+    for (genvar component = 0; component < 2; component++) begin : g_component
+      (* keep *) logic [RkW-1:0] rk_copy;
 
-    always_ff @(posedge clk) begin
-      if (low_valid) begin
-        rk_copy <= low_tag.rk;
+      always_ff @(posedge clk) begin
+        if (low_valid) begin
+          rk_copy <= low_tag.rk;
+        end
       end
-    end
 
-    assign out_rk[lane] = rk_copy;
+      assign out_rk[lane][component] = rk_copy;
+    end
   end
 
 endmodule

@@ -6,7 +6,7 @@ module kt_chol_subst
     input  logic                                 rst_n,
     input  logic                                 in_valid,
     input  kt_chol_tag_t                         in_tag,
-    input  logic         [   Lanes-1:0][RkW-1:0] in_rk,       // in_tag.rk, one copy per lane
+    input  logic         [   Lanes-1:0][1:0][RkW-1:0] in_rk,  // in_tag.rk, one copy per lane and component
     input  kt_cacc_t     [   Lanes-1:0]          in_acc,
     output logic                                 m_wr_en,
     output logic         [CtxAddrW-1:0]          m_wr_addr,
@@ -69,9 +69,9 @@ module kt_chol_subst
 
         sum[0] = SW'(in_acc[lane].i >>> FractionShift);
         sum[1] = SW'(in_acc[lane].q >>> FractionShift);
-        rk_low = in_rk[lane][RkLowW-1:0];
-        rk_high = in_rk[lane][RkW-1:RkLowW];
         for (int part = 0; part < 2; part++) begin
+          rk_low = in_rk[lane][part][RkLowW-1:0];
+          rk_high = in_rk[lane][part][RkW-1:RkLowW];
           sum_low = sum[part][SumLowW-1:0];
           sum_high = sum[part][SW-1:SumLowW];
           part1[lane][part].low_low <= $signed({1'b0, sum_low}) * $signed({1'b0, rk_low});
