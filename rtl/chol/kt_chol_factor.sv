@@ -173,39 +173,12 @@ module kt_chol_factor
   assign rsqrt_tag_in = tag2;
   assign tag8 = rsqrt_tag;
 
-  // COLUMN SELECT
-  // The column of the step leaving the reciprocal square root is read from its context one cycle
-  // early, so that the context select does not sit in front of the multipliers. The context
-  // travels beside the root for that, one stage short of its latency.
-  localparam int RsqrtLatency = 6;
-
-  logic [RsqrtLatency-2:0] early_valid;
-  logic [CtxIdW-1:0] early_ctx[RsqrtLatency-1];
-  shifted_t [1:0] column8[Lanes];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      early_valid <= '0;
-    end else begin
-      early_valid <= {early_valid[RsqrtLatency-3:0], valid2};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    early_ctx[0] <= tag2.ctx;
-    for (int stage = 1; stage < RsqrtLatency - 1; stage++) begin
-      early_ctx[stage] <= early_ctx[stage-1];
-    end
-    if (early_valid[RsqrtLatency-2]) begin
-      column8 <= column[early_ctx[RsqrtLatency-2][SelW-1:0]];
-    end
-  end
-
-  // STAGE 9 PARTIAL PRODUCTS
-  // L_ij = sat(rnd(c r, 17 - k)) is formed as (c 2^k r + 2^16) / 2^17. Both c 2^k and r are
-  // split in two, so that every product is 17 x 9 bits at most and the carry chain that
-  // synthesis builds for it stays short.
-  parts_t part9[Lanes][2];
+  // STAGE 9 OPERANDS
+  // The root goes to 32 multiplier pairs, so every lane and component takes its own copy of it
+  // first, and keep stops synthesis from merging the copies. The column of the step is read from
+  // its context in the same stage.
+  (* keep *) logic [RW-1:0] r9[Lanes][2];
+  shifted_t [1:0] column9[Lanes];
   logic valid9;
   pivot_tag_t tag9;
   logic [RkW-1:0] rk9;
@@ -222,38 +195,22 @@ module kt_chol_factor
     if (rsqrt_valid) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         for (int part = 0; part < 2; part++) begin
-          logic [ColumnLowW-1:0] column_low;
-          logic signed [ShiftedW-ColumnLowW-1:0] column_high;
-          logic [RLowW-1:0] r_low;
-          logic [RW-RLowW-1:0] r_high;
-
-          column_low = column8[lane][part][ColumnLowW-1:0];
-          column_high = column8[lane][part][ShiftedW-1:ColumnLowW];
-          r_low = rsqrt_out[RLowW-1:0];
-          r_high = rsqrt_out[RW-1:RLowW];
-          part9[lane][part].low_low <= $signed({1'b0, column_low}) * $signed({1'b0, r_low});
-          part9[lane][part].low_high <= $signed({1'b0, column_low}) * $signed({1'b0, r_high});
-          part9[lane][part].high_low <= part_t'(column_high) * $signed({1'b0, r_low});
-          part9[lane][part].high_high <= part_t'(column_high) * $signed({1'b0, r_high});
+          r9[lane][part] <= rsqrt_out;
         end
       end
+      column9 <= column[tag8.ctx[SelW-1:0]];
       tag9 <= tag8;
       rk9  <= RkW'(rsqrt_out) << tag8.k;
     end
   end
 
-  // STAGE 10 CARRY-SAVE SUM AND SPLIT ADD
-  // The products cl rl and ch rh do not overlap, and neither do ch rl and the rounding bias, so
-  // one row of full adders reduces the sum to two words. The words add in a low and a high part,
-  // and the high part is formed for both values of the carry between them.
-  logic [SplitW-FractionShift-1:0] low10[Lanes][2];  // bits 17 to 25 of the sum
-  logic carry10[Lanes][2];
-  logic [HighW-1:0] high10[Lanes][2][2];  // bits 26 up, without and with the carry
+  // STAGE 10 PARTIAL PRODUCTS
+  // L_ij = sat(rnd(c r, 17 - k)) is formed as (c 2^k r + 2^16) / 2^17. Both c 2^k and r are
+  // split in two, so that every product is 17 x 9 bits at most and the carry chain that
+  // synthesis builds for it stays short.
+  parts_t part10[Lanes][2];
   logic valid10;
-  // k is already folded into the products
-  /* verilator lint_off UNUSEDSIGNAL */
   pivot_tag_t tag10;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [RkW-1:0] rk10;
 
   always_ff @(posedge clk) begin
@@ -268,24 +225,19 @@ module kt_chol_factor
     if (valid9) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         for (int part = 0; part < 2; part++) begin
-          word_t first;
-          word_t second;
-          word_t third;
-          word_t save_sum;
-          word_t save_carry;
-          logic [SplitW:0] low;
+          logic [ColumnLowW-1:0] column_low;
+          logic signed [ShiftedW-ColumnLowW-1:0] column_high;
+          logic [RLowW-1:0] r_low;
+          logic [RW-RLowW-1:0] r_high;
 
-          first = {HighW'(part9[lane][part].high_high), SplitW'(part9[lane][part].low_low)};
-          second = word_t'(part9[lane][part].low_high) << RLowW;
-          third = {(SumW - ColumnLowW)'(part9[lane][part].high_low), ColumnLowW'(1 << (FractionShift - 1))};
-          save_sum = first ^ second ^ third;
-          save_carry = majority(first, second, third) << 1;
-
-          low = (SplitW + 1)'(save_sum[SplitW-1:0]) + (SplitW + 1)'(save_carry[SplitW-1:0]);
-          low10[lane][part] <= low[SplitW-1:FractionShift];
-          carry10[lane][part] <= low[SplitW];
-          high10[lane][part][0] <= save_sum[SumW-1:SplitW] + save_carry[SumW-1:SplitW];
-          high10[lane][part][1] <= save_sum[SumW-1:SplitW] + save_carry[SumW-1:SplitW] + 1'b1;
+          column_low = column9[lane][part][ColumnLowW-1:0];
+          column_high = column9[lane][part][ShiftedW-1:ColumnLowW];
+          r_low = r9[lane][part][RLowW-1:0];
+          r_high = r9[lane][part][RW-1:RLowW];
+          part10[lane][part].low_low <= $signed({1'b0, column_low}) * $signed({1'b0, r_low});
+          part10[lane][part].low_high <= $signed({1'b0, column_low}) * $signed({1'b0, r_high});
+          part10[lane][part].high_low <= part_t'(column_high) * $signed({1'b0, r_low});
+          part10[lane][part].high_high <= part_t'(column_high) * $signed({1'b0, r_high});
         end
       end
       tag10 <= tag9;
@@ -293,7 +245,58 @@ module kt_chol_factor
     end
   end
 
-  // STAGE 11 SATURATE
+  // STAGE 11 CARRY-SAVE SUM AND SPLIT ADD
+  // The products cl rl and ch rh do not overlap, and neither do ch rl and the rounding bias, so
+  // one row of full adders reduces the sum to two words. The words add in a low and a high part,
+  // and the high part is formed for both values of the carry between them.
+  logic [SplitW-FractionShift-1:0] low11[Lanes][2];  // bits 17 to 25 of the sum
+  logic carry11[Lanes][2];
+  logic [HighW-1:0] high11[Lanes][2][2];  // bits 26 up, without and with the carry
+  logic valid11;
+  // k is already folded into the products
+  /* verilator lint_off UNUSEDSIGNAL */
+  pivot_tag_t tag11;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [RkW-1:0] rk11;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid11 <= 1'b0;
+    end else begin
+      valid11 <= valid10;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid10) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        for (int part = 0; part < 2; part++) begin
+          word_t first;
+          word_t second;
+          word_t third;
+          word_t save_sum;
+          word_t save_carry;
+          logic [SplitW:0] low;
+
+          first = {HighW'(part10[lane][part].high_high), SplitW'(part10[lane][part].low_low)};
+          second = word_t'(part10[lane][part].low_high) << RLowW;
+          third = {(SumW - ColumnLowW)'(part10[lane][part].high_low), ColumnLowW'(1 << (FractionShift - 1))};
+          save_sum = first ^ second ^ third;
+          save_carry = majority(first, second, third) << 1;
+
+          low = (SplitW + 1)'(save_sum[SplitW-1:0]) + (SplitW + 1)'(save_carry[SplitW-1:0]);
+          low11[lane][part] <= low[SplitW-1:FractionShift];
+          carry11[lane][part] <= low[SplitW];
+          high11[lane][part][0] <= save_sum[SumW-1:SplitW] + save_carry[SumW-1:SplitW];
+          high11[lane][part][1] <= save_sum[SumW-1:SplitW] + save_carry[SumW-1:SplitW] + 1'b1;
+        end
+      end
+      tag11 <= tag10;
+      rk11  <= rk10;
+    end
+  end
+
+  // STAGE 12 SATURATE
   // Only rows below the diagonal are kept, since the diagonal of L is never stored.
   function automatic logic signed [KtMantW-1:0] saturate(input rounded_t value);
     if (value > RoundedW'(MantMax)) begin
@@ -304,12 +307,12 @@ module kt_chol_factor
     return KtMantW'(value);
   endfunction
 
-  rounded_t [1:0] rounded10[Lanes];
+  rounded_t [1:0] rounded11[Lanes];
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       for (int part = 0; part < 2; part++) begin
-        rounded10[lane][part] = {high10[lane][part][carry10[lane][part]], low10[lane][part]};
+        rounded11[lane][part] = {high11[lane][part][carry11[lane][part]], low11[lane][part]};
       end
     end
   end
@@ -321,26 +324,26 @@ module kt_chol_factor
       l_wr_en <= 1'b0;
       done_valid <= 1'b0;
     end else begin
-      l_wr_en <= valid10;
-      done_valid <= valid10;
+      l_wr_en <= valid11;
+      done_valid <= valid11;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid10) begin
+    if (valid11) begin
       for (int lane = 0; lane < Lanes; lane++) begin
-        if (IdxW'(lane) > tag10.index && 5'(lane) < tag10.layers) begin
-          l_wr_data[lane].i <= saturate(rounded10[lane][0]);
-          l_wr_data[lane].q <= saturate(rounded10[lane][1]);
+        if (IdxW'(lane) > tag11.index && 5'(lane) < tag11.layers) begin
+          l_wr_data[lane].i <= saturate(rounded11[lane][0]);
+          l_wr_data[lane].q <= saturate(rounded11[lane][1]);
         end else begin
           l_wr_data[lane] <= '0;
         end
       end
-      l_wr_addr <= {tag10.ctx, tag10.index};
-      done_ctx <= tag10.ctx;
-      done_fail <= tag10.fail;
-      done_index <= tag10.index;
-      done_rk <= rk10;
+      l_wr_addr <= {tag11.ctx, tag11.index};
+      done_ctx <= tag11.ctx;
+      done_fail <= tag11.fail;
+      done_index <= tag11.index;
+      done_rk <= rk11;
     end
   end
 
