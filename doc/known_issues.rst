@@ -65,7 +65,7 @@ Setup slack of the synthesized netlist
      - Worst path and cause
    * - ``u_chol``
      - -393.5 ps
-     - A slice product of the substitution tail, whose final adder synthesis builds as a ripple chain.
+     - A slice product of the substitution tail, whose final adder synthesis builds as a ripple chain. This run predates the split products of the Cholesky core, which the unit run below measures.
    * - ``u_sme``
      - -164.9 ps
      - Not reported by the full-design run, which lists its ten worst paths only, all in ``u_chol``. Alone the unit has -8.0 ps (below).
@@ -108,15 +108,17 @@ Each unit below was also synthesized alone, with the command in its row. Such a 
      - +4 ps
      - Second stage of the pass that writes Z in approximate mode: the rounding shift of c_i, driven by a shift amount register with 44 loads, and an incrementer that synthesis builds as a ripple chain.
    * - Cholesky core, ``make synth TOP=kt_chol_core RTL_F=syn/kt_chol_core.f PARAMS=Contexts=3``
-     - -293.5 ps
-     - +6 ps
-     - A slice product of the substitution tail, whose final adder synthesis builds as a ripple chain. The copy of r 2^k that feeds it drives 13 loads.
+     - +196.6 ps
+     - +419 ps
+     - A partial product of the substitution tail, from a copy of r 2^k with 30 loads. The latest path of the estimate ends at the same products.
    * - Demapper lane, ``make synth TOP=kt_demap_lane RTL_F=syn/kt_demap_lane.f``
      - +169.0 ps
      - +314 ps
      - The input port budget of the unit run. The partial products have 233 ps.
 
-The estimate, not the netlist figure, decides how synthesis builds a path. Wherever its estimate still meets the clock it builds the smallest adder, a ripple chain, so the netlist figures of the step engine and the Cholesky core are set by chains that the estimate accepts, and they move by 100 ps or more from run to run. Two changes went into the pass of Z in the step engine, a second stage and a copy of each shift amount per component, and its best netlist figure over the unit runs is -376.0 ps. One change went into the substitution tail of the Cholesky core, the copies of r 2^k. A unit run with one shared r 2^k register gave -73.3 ps there, limited by the fan-out rather than by the adder. The full-design run was made before the IDFT, the transform pass, the precoder export and its taps joined ``kt_mud.f``, and the full design has not been synthesized with them. The IDFT, the transform pass and the precoder export were synthesized alone (see below), and the precoder taps not at all.
+The estimate, not the netlist figure, decides how synthesis builds a path. Wherever its estimate still meets the clock it builds the smallest adder, a ripple chain, so the netlist figure of the step engine is set by chains that the estimate accepts, and it moves by 100 ps or more from run to run. Two changes went into the pass of Z in the step engine, a second stage and a copy of each shift amount per component, and its best netlist figure over the unit runs is -376.0 ps. The full-design run was made before the IDFT, the transform pass, the precoder export and its taps joined ``kt_mud.f``, and the full design has not been synthesized with them. The IDFT, the transform pass and the precoder export were synthesized alone (see below), and the precoder taps not at all.
+
+The Cholesky core no longer has such chains. Every wide product of its lanes and tails is split in both operands, so that no partial product has an operand wider than 17 bits (13 x 13 in the lanes, 17 x 9 in the factorization tail and 16 x 12 in the substitution tail), and each multiplier reads operand registers of its own: a copy of both MAC operands per complex partial product, a copy of r 2^k per lane and component, and a stage of copies of the reciprocal square root in the factorization tail. Before these changes the same unit run gave -293.5 ps and +6 ps. The extra stage makes the factorization tail 12 cycles long, so consecutive columns of L start 19 cycles apart, and ``make test-chol_rate`` moves from 20.7 to 21.1 cycles per inverse at U = 8 (bound 33) and stays at 70.9 at U = 16 (bound 82). The unit's area grows from 49,591 to 53,005 um^2 and its registers from 41,190 to 45,544. A unit run without the MAC operand copies gave +133.8 ps and +303 ps at 51,832 um^2. The full design has not been synthesized with these changes.
 
 Weaknesses
 ----------
@@ -132,7 +134,7 @@ Weaknesses
 - The step engine keeps R', W, two P buffers and two slots of A' and Z in flops, about 113 kbit.
 - At 16 layers adaptive mode is bound by the step engine: 99.4 cycles per request at (64, 16) against the Gram array's 82 (``make test-sme_step``). Approximate mode with K = 3 takes 82.2 cycles per request at (64, 8), because each Neumann term waits for the renormalization of the previous one.
 - The quantization term q of the error bound is set in ``doc/arithmetic.rst`` and has not been derived in full. Because R' is rounded in the layer scaling, its rounding error is weighted by 2^(e_j - e_i) in the true residual, so a large power spread between layers can exceed q.
-- The Cholesky engine has 80 complex MACs (five cores of 16 lanes) against the architecture's 32 to 48, and 660 kbit of context storage.
+- The Cholesky engine has 80 complex MACs (five cores of 16 lanes) against the architecture's 32 to 48, and 660 kbit of context storage. Dropping cores alone does not reach that figure. ``make test-chol_rate`` measures 70.9 cycles per 16 x 16 inverse on five cores, about 355 cycles of one core, so three cores would need about 118 cycles against the 82 allowed. A reduction has to fill the lanes better. A lane stands for one row, and a factorization step of column j uses only the U - j lanes on and below the diagonal, so at U = 16 about a third of the lane cycles of the factorization carry a term. Packing two short steps into one pass would need a second read of the L and M RAMs per cycle, a rotator on their words, a tag per lane instead of per step in the tails, and an arbiter that pairs steps whose lane counts fit together. At U of 8 or less, half of the lanes of every core are idle, and two matrices could share a core on the two halves of its lanes. This has not been designed further.
 - The scheduler's window takes 534 kbit and its inverse store 147 kbit, against the architecture's 380 and 80, because the upper triangle is not packed.
 - The small-matrix engine needs 12 ceil(U/4) output cycles per subcarrier, so four layer-REs per cycle hold only when U is a multiple of 4.
 - Ingress holds 1.5 tiles in flight at 64 antennas and 16 layers, against three at 8 layers.
