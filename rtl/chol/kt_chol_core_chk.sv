@@ -5,45 +5,45 @@ module kt_chol_core_chk
     parameter int Contexts = 2,
     parameter int ADepth   = 32
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic                                grant_valid,
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     grant_valid,
     // checks read parts of the tag, the context and the address
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic          [CtxIdW-1:0]          grant_ctx,
-    input kt_chol_step_e                       grant_step,
-    input logic          [  IdxW-1:0]          grant_index,
-    input logic                                seq_busy,
-    input logic                                seq_mac,
-    input logic                                seq_ending,
-    input kt_chol_tag_t                        seq_tag,
-    input logic          [  IdxW-1:0]          seq_k,
-    input logic                                a_rd_en,
-    input logic          [      31:0]          a_rd_addr,
+    input logic          [CtxIdW-1:0]               grant_ctx,
+    input kt_chol_step_e                            grant_step,
+    input logic          [  IdxW-1:0]               grant_index,
+    input logic                                     seq_busy,
+    input logic                                     seq_mac,
+    input logic                                     seq_ending,
+    input kt_chol_tag_t                             seq_tag,
+    input logic          [  IdxW-1:0]               seq_k,
+    input logic                                     a_rd_en,
+    input logic          [      31:0]               a_rd_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                                load_valid,
-    input logic                                load_first,
-    input logic          [      31:0]          load_addr,
-    input logic                                issue_valid,
-    input logic                                issue_last,
-    input logic                                acc_valid,
-    input logic                                factor_in,
-    input logic                                factor_done,
-    input logic          [CtxIdW-1:0]          factor_ctx,
-    input logic          [  IdxW-1:0]          factor_index,
-    input logic                                subst_in,
-    input logic          [   RkW-1:0]          subst_rk,
+    input logic                                     load_valid,
+    input logic                                     load_first,
+    input logic          [      31:0]               load_addr,
+    input logic                                     issue_valid,
+    input logic                                     issue_last,
+    input logic                                     acc_valid,
+    input logic                                     factor_in,
+    input logic                                     factor_done,
+    input logic          [CtxIdW-1:0]               factor_ctx,
+    input logic          [  IdxW-1:0]               factor_index,
+    input logic                                     subst_in,
+    input logic          [   RkW-1:0]               subst_rk,
     input logic          [ Lanes-1:0][1:0][RkW-1:0] subst_rk_copy,
-    input logic                                subst_done,
-    input logic          [CtxIdW-1:0]          subst_ctx,
-    input logic          [  IdxW-1:0]          subst_index,
-    input logic                                accept_valid,
-    input logic          [CtxIdW-1:0]          accept_ctx,
-    input logic                                release_valid,
-    input logic          [CtxIdW-1:0]          release_ctx,
-    input logic                                x_full       [Contexts],
-    input logic                                flush        [Contexts],
-    input logic          [       2:0]          in_flight    [Contexts]
+    input logic                                     subst_done,
+    input logic          [CtxIdW-1:0]               subst_ctx,
+    input logic          [  IdxW-1:0]               subst_index,
+    input logic                                     accept_valid,
+    input logic          [CtxIdW-1:0]               accept_ctx,
+    input logic                                     release_valid,
+    input logic          [CtxIdW-1:0]               release_ctx,
+    input logic                                     x_full       [Contexts],
+    input logic                                     flush        [Contexts],
+    input logic          [       2:0]               in_flight    [Contexts]
 );
 
   localparam int Words = 1 << IdxW;
@@ -117,7 +117,7 @@ module kt_chol_core_chk
 
   // REGISTER COPIES
   a_subst_rk_copies :
-  assert property (subst_in |-> subst_rk_copy == {(2 * Lanes){subst_rk}});
+  assert property (subst_in |-> subst_rk_copy == {(2 * Lanes) {subst_rk}});
 
   // SEQUENCER
   a_grant_when_free :

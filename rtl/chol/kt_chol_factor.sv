@@ -38,7 +38,6 @@ module kt_chol_factor
   typedef logic signed [CW-1:0] column_t;
   typedef logic signed [ShiftedW-1:0] shifted_t;
   typedef logic signed [PartW-1:0] part_t;
-  typedef logic signed [SumW-1:0] sum_t;
   typedef logic signed [RoundedW-1:0] rounded_t;
   typedef logic [SumW-1:0] word_t;
 
@@ -200,7 +199,7 @@ module kt_chol_factor
       end
       column9 <= column[tag8.ctx[SelW-1:0]];
       tag9 <= tag8;
-      rk9  <= RkW'(rsqrt_out) << tag8.k;
+      rk9 <= RkW'(rsqrt_out) << tag8.k;
     end
   end
 
@@ -234,9 +233,9 @@ module kt_chol_factor
           column_high = column9[lane][part][ShiftedW-1:ColumnLowW];
           r_low = r9[lane][part][RLowW-1:0];
           r_high = r9[lane][part][RW-1:RLowW];
-          part10[lane][part].low_low <= $signed({1'b0, column_low}) * $signed({1'b0, r_low});
-          part10[lane][part].low_high <= $signed({1'b0, column_low}) * $signed({1'b0, r_high});
-          part10[lane][part].high_low <= part_t'(column_high) * $signed({1'b0, r_low});
+          part10[lane][part].low_low   <= $signed({1'b0, column_low}) * $signed({1'b0, r_low});
+          part10[lane][part].low_high  <= $signed({1'b0, column_low}) * $signed({1'b0, r_high});
+          part10[lane][part].high_low  <= part_t'(column_high) * $signed({1'b0, r_low});
           part10[lane][part].high_high <= part_t'(column_high) * $signed({1'b0, r_high});
         end
       end
@@ -280,7 +279,9 @@ module kt_chol_factor
 
           first = {HighW'(part10[lane][part].high_high), SplitW'(part10[lane][part].low_low)};
           second = word_t'(part10[lane][part].low_high) << RLowW;
-          third = {(SumW - ColumnLowW)'(part10[lane][part].high_low), ColumnLowW'(1 << (FractionShift - 1))};
+          third = {
+            (SumW - ColumnLowW)'(part10[lane][part].high_low), ColumnLowW'(1 << (FractionShift - 1))
+          };
           save_sum = first ^ second ^ third;
           save_carry = majority(first, second, third) << 1;
 

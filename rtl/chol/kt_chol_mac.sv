@@ -3,20 +3,20 @@ module kt_chol_mac
   import kt_pkg::*;
   import kt_chol_pkg::*;
 (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     in_valid,
-    input  logic                     in_first,
-    input  logic                     in_last,
-    input  logic                     in_mac,     // term k is part of the sum
-    input  kt_chol_tag_t             in_tag,
-    input  kt_cm18_t     [Lanes-1:0] l_word,     // column k of L
-    input  kt_cm26_t     [Lanes-1:0] m_word,     // row k of M
-    input  kt_cm18_t     [Lanes-1:0] a_word,     // row j of A'
-    output logic                     out_valid,
-    output kt_chol_tag_t             out_tag,
-    output logic [Lanes-1:0][1:0][RkW-1:0] out_rk,  // copies of out_tag.rk, one per lane and component
-    output kt_cacc_t     [Lanes-1:0] out_acc
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   in_valid,
+    input  logic                                   in_first,
+    input  logic                                   in_last,
+    input  logic                                   in_mac,     // term k is part of the sum
+    input  kt_chol_tag_t                           in_tag,
+    input  kt_cm18_t     [Lanes-1:0]               l_word,     // column k of L
+    input  kt_cm26_t     [Lanes-1:0]               m_word,     // row k of M
+    input  kt_cm18_t     [Lanes-1:0]               a_word,     // row j of A'
+    output logic                                   out_valid,
+    output kt_chol_tag_t                           out_tag,
+    output logic         [Lanes-1:0][1:0][RkW-1:0] out_rk,     // out_tag.rk per lane and component
+    output kt_cacc_t     [Lanes-1:0]               out_acc
 );
 
   localparam int ProdW = 2 * MW;
@@ -45,9 +45,10 @@ module kt_chol_mac
   endfunction
 
   // order: al bl, al bh, ah bl, ah bh
-  function automatic part_t [3:0] parts(input logic signed [MW-1:0] a, input logic signed [MW-1:0] b);
-    logic signed [HalfOpW:0] a_low;
-    logic signed [HalfOpW:0] b_low;
+  function automatic part_t [3:0] parts(input logic signed [MW-1:0] a,
+                                        input logic signed [MW-1:0] b);
+    logic signed [  HalfOpW:0] a_low;
+    logic signed [  HalfOpW:0] b_low;
     logic signed [HalfOpW-1:0] a_high;
     logic signed [HalfOpW-1:0] b_high;
     a_low = {1'b0, a[HalfOpW-1:0]};
@@ -152,11 +153,11 @@ module kt_chol_mac
       a_op[lane][3] <= a_next[lane].i;
       b_op[lane][3] <= b_next[lane].q;
     end
-    init_op <= init_next;
+    init_op  <= init_next;
     op_first <= in_first;
-    op_last <= in_last;
-    op_conj <= in_tag.step != KT_STEP_SUBST;
-    op_tag <= in_tag;
+    op_last  <= in_last;
+    op_conj  <= in_tag.step != KT_STEP_SUBST;
+    op_tag   <= in_tag;
   end
 
   // STAGE 2 PARTIAL PRODUCTS
@@ -262,7 +263,7 @@ module kt_chol_mac
           word_t second_term;
           word_t sum1;
           word_t carry1;
-          logic subtract;
+          logic  subtract;
 
           sum_in = prod_first ? AccW'(init_prod[lane][part_index]) : save_sum[lane][part_index];
           carry_in = prod_first ? '0 : save_carry[lane][part_index];
@@ -273,7 +274,9 @@ module kt_chol_mac
           sum1 = sum_in ^ carry_in ^ first_term;
           carry1 = majority(sum_in, carry_in, first_term) << 1;
           save_sum[lane][part_index] <= sum1 ^ carry1 ^ second_term;
-          save_carry[lane][part_index] <= (majority(sum1, carry1, second_term) << 1) | word_t'(subtract);
+          save_carry[lane][part_index] <= (majority(
+              sum1, carry1, second_term
+          ) << 1) | word_t'(subtract);
         end
       end
     end

@@ -2,18 +2,18 @@
 module kt_chol_subst
   import kt_chol_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 in_valid,
-    input  kt_chol_tag_t                         in_tag,
-    input  logic         [   Lanes-1:0][1:0][RkW-1:0] in_rk,  // in_tag.rk, one copy per lane and component
-    input  kt_cacc_t     [   Lanes-1:0]          in_acc,
-    output logic                                 m_wr_en,
-    output logic         [CtxAddrW-1:0]          m_wr_addr,
-    output kt_cm26_t     [   Lanes-1:0]          m_wr_data,
-    output logic                                 done_valid,
-    output logic         [  CtxIdW-1:0]          done_ctx,
-    output logic                                 done_fail
+    input logic clk,
+    input logic rst_n,
+    input logic in_valid,
+    input kt_chol_tag_t in_tag,
+    input logic [Lanes-1:0][1:0][RkW-1:0] in_rk,  // in_tag.rk per lane and component
+    input kt_cacc_t [Lanes-1:0] in_acc,
+    output logic m_wr_en,
+    output logic [CtxAddrW-1:0] m_wr_addr,
+    output kt_cm26_t [Lanes-1:0] m_wr_data,
+    output logic done_valid,
+    output logic [CtxIdW-1:0] done_ctx,
+    output logic done_fail
 );
 
   localparam int FractionShift = 17;
@@ -70,13 +70,13 @@ module kt_chol_subst
         sum[0] = SW'(in_acc[lane].i >>> FractionShift);
         sum[1] = SW'(in_acc[lane].q >>> FractionShift);
         for (int part = 0; part < 2; part++) begin
-          rk_low = in_rk[lane][part][RkLowW-1:0];
-          rk_high = in_rk[lane][part][RkW-1:RkLowW];
-          sum_low = sum[part][SumLowW-1:0];
+          rk_low   = in_rk[lane][part][RkLowW-1:0];
+          rk_high  = in_rk[lane][part][RkW-1:RkLowW];
+          sum_low  = sum[part][SumLowW-1:0];
           sum_high = sum[part][SW-1:SumLowW];
-          part1[lane][part].low_low <= $signed({1'b0, sum_low}) * $signed({1'b0, rk_low});
-          part1[lane][part].low_high <= $signed({1'b0, sum_low}) * $signed({1'b0, rk_high});
-          part1[lane][part].high_low <= part_t'(sum_high) * $signed({1'b0, rk_low});
+          part1[lane][part].low_low   <= $signed({1'b0, sum_low}) * $signed({1'b0, rk_low});
+          part1[lane][part].low_high  <= $signed({1'b0, sum_low}) * $signed({1'b0, rk_high});
+          part1[lane][part].high_low  <= part_t'(sum_high) * $signed({1'b0, rk_low});
           part1[lane][part].high_high <= part_t'(sum_high) * $signed({1'b0, rk_high});
         end
       end
@@ -118,7 +118,9 @@ module kt_chol_subst
 
           first = {HighW'(part1[lane][part].high_high), SplitW'(part1[lane][part].low_low)};
           second = word_t'(part1[lane][part].low_high) << RkLowW;
-          third = {(SumW - SumLowW)'(part1[lane][part].high_low), SumLowW'((1 << (FractionShift - 1)) - 1)};
+          third = {
+            (SumW - SumLowW)'(part1[lane][part].high_low), SumLowW'((1 << (FractionShift - 1)) - 1)
+          };
           save_sum = first ^ second ^ third;
           save_carry = majority(first, second, third) << 1;
 
