@@ -23,7 +23,7 @@ package kt_chol_pkg;
   // PIPELINE DEPTHS
   // in cycles from the first stage to the registered result, which the step timing relies on
   localparam int MacLatency = 6;  // lane operands to accumulated sum
-  localparam int FactorLatency = 12;  // sum to column of L and pivot
+  localparam int FactorLatency = 11;  // sum to column of L and pivot
   localparam int SubstLatency = 3;  // sum to row of M
 
   typedef struct packed {
