@@ -542,7 +542,7 @@ module kt_chol_core
   kt_chol_tag_t issue_tag;
   logic acc_valid;
   kt_chol_tag_t acc_tag;
-  logic [Lanes-1:0][1:0][RkW-1:0] acc_rk;
+  logic [Lanes-1:0][3:0][RkW-1:0] acc_rk;
   kt_cacc_t [Lanes-1:0] acc;
 
   always_ff @(posedge clk) begin

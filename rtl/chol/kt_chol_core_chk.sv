@@ -33,7 +33,7 @@ module kt_chol_core_chk
     input logic          [  IdxW-1:0]               factor_index,
     input logic                                     subst_in,
     input logic          [   RkW-1:0]               subst_rk,
-    input logic          [ Lanes-1:0][1:0][RkW-1:0] subst_rk_copy,
+    input logic          [ Lanes-1:0][3:0][RkW-1:0] subst_rk_copy,
     input logic                                     subst_done,
     input logic          [CtxIdW-1:0]               subst_ctx,
     input logic          [  IdxW-1:0]               subst_index,
@@ -117,7 +117,7 @@ module kt_chol_core_chk
 
   // REGISTER COPIES
   a_subst_rk_copies :
-  assert property (subst_in |-> subst_rk_copy == {(2 * Lanes) {subst_rk}});
+  assert property (subst_in |-> subst_rk_copy == {(4 * Lanes) {subst_rk}});
 
   // SEQUENCER
   a_grant_when_free :

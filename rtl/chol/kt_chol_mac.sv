@@ -15,7 +15,7 @@ module kt_chol_mac
     input  kt_cm18_t     [Lanes-1:0]               a_word,     // row j of A'
     output logic                                   out_valid,
     output kt_chol_tag_t                           out_tag,
-    output logic         [Lanes-1:0][1:0][RkW-1:0] out_rk,     // out_tag.rk per lane and component
+    output logic         [Lanes-1:0][3:0][RkW-1:0] out_rk,     // out_tag.rk, see g_rk
     output kt_cacc_t     [Lanes-1:0]               out_acc
 );
 
@@ -338,10 +338,11 @@ module kt_chol_mac
     end
   end
 
-  // The substitution tail multiplies every lane by r 2^k. Each lane and component gets its
-  // own copy of the register, and keep stops synthesis from merging them.
+  // The substitution tail multiplies every lane by r 2^k. Each of its multipliers reads a copy
+  // of its own, one per lane, component and half of the sum, and keep stops synthesis from
+  // merging the copies.
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_rk
-    for (genvar component = 0; component < 2; component++) begin : g_component
+    for (genvar copy = 0; copy < 4; copy++) begin : g_copy
       (* keep *) logic [RkW-1:0] rk_copy;
 
       always_ff @(posedge clk) begin
@@ -350,7 +351,7 @@ module kt_chol_mac
         end
       end
 
-      assign out_rk[lane][component] = rk_copy;
+      assign out_rk[lane][copy] = rk_copy;
     end
   end
 

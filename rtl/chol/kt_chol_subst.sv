@@ -6,7 +6,7 @@ module kt_chol_subst
     input logic rst_n,
     input logic in_valid,
     input kt_chol_tag_t in_tag,
-    input logic [Lanes-1:0][1:0][RkW-1:0] in_rk,  // in_tag.rk per lane and component
+    input logic [Lanes-1:0][3:0][RkW-1:0] in_rk,  // in_tag.rk per lane, component and half of s
     input kt_cacc_t [Lanes-1:0] in_acc,
     output logic m_wr_en,
     output logic [CtxAddrW-1:0] m_wr_addr,
@@ -64,20 +64,22 @@ module kt_chol_subst
         sum_t sum[2];
         logic [SumLowW-1:0] sum_low;
         logic signed [SW-SumLowW-1:0] sum_high;
-        logic [RkLowW-1:0] rk_low;
-        logic [RkW-RkLowW-1:0] rk_high;
+        logic [RkLowW-1:0] rk_low[2];  // for sl and sh
+        logic [RkW-RkLowW-1:0] rk_high[2];
 
         sum[0] = SW'(in_acc[lane].i >>> FractionShift);
         sum[1] = SW'(in_acc[lane].q >>> FractionShift);
         for (int part = 0; part < 2; part++) begin
-          rk_low   = in_rk[lane][part][RkLowW-1:0];
-          rk_high  = in_rk[lane][part][RkW-1:RkLowW];
+          for (int half = 0; half < 2; half++) begin
+            rk_low[half]  = in_rk[lane][2*part+half][RkLowW-1:0];
+            rk_high[half] = in_rk[lane][2*part+half][RkW-1:RkLowW];
+          end
           sum_low  = sum[part][SumLowW-1:0];
           sum_high = sum[part][SW-1:SumLowW];
-          part1[lane][part].low_low   <= $signed({1'b0, sum_low}) * $signed({1'b0, rk_low});
-          part1[lane][part].low_high  <= $signed({1'b0, sum_low}) * $signed({1'b0, rk_high});
-          part1[lane][part].high_low  <= part_t'(sum_high) * $signed({1'b0, rk_low});
-          part1[lane][part].high_high <= part_t'(sum_high) * $signed({1'b0, rk_high});
+          part1[lane][part].low_low   <= $signed({1'b0, sum_low}) * $signed({1'b0, rk_low[0]});
+          part1[lane][part].low_high  <= $signed({1'b0, sum_low}) * $signed({1'b0, rk_high[0]});
+          part1[lane][part].high_low  <= part_t'(sum_high) * $signed({1'b0, rk_low[1]});
+          part1[lane][part].high_high <= part_t'(sum_high) * $signed({1'b0, rk_high[1]});
         end
       end
       tag1 <= in_tag;
