@@ -108,9 +108,9 @@ Each unit below was also synthesized alone, with the command in its row. Such a 
      - +4 ps
      - Second stage of the pass that writes Z in approximate mode: the rounding shift of c_i, driven by a shift amount register with 44 loads, and an incrementer that synthesis builds as a ripple chain.
    * - Cholesky core, ``make synth TOP=kt_chol_core RTL_F=syn/kt_chol_core.f PARAMS=Contexts=3``
-     - +196.6 ps
-     - +419 ps
-     - A partial product of the substitution tail, from a copy of r 2^k with 30 loads. The latest path of the estimate ends at the same products.
+     - +121.7 ps
+     - +357 ps
+     - The refined estimate of the reciprocal square root in the factorization tail, an 18 x 19 product of the seed and the Newton factor. The latest path of the estimate is the same.
    * - Demapper lane, ``make synth TOP=kt_demap_lane RTL_F=syn/kt_demap_lane.f``
      - +169.0 ps
      - +314 ps
@@ -118,7 +118,7 @@ Each unit below was also synthesized alone, with the command in its row. Such a 
 
 The estimate, not the netlist figure, decides how synthesis builds a path. Wherever its estimate still meets the clock it builds the smallest adder, a ripple chain, so the netlist figure of the step engine is set by chains that the estimate accepts, and it moves by 100 ps or more from run to run. Two changes went into the pass of Z in the step engine, a second stage and a copy of each shift amount per component, and its best netlist figure over the unit runs is -376.0 ps. The full-design run was made before the IDFT, the transform pass, the precoder export and its taps joined ``kt_mud.f``, and the full design has not been synthesized with them. The IDFT, the transform pass and the precoder export were synthesized alone (see below), and the precoder taps not at all.
 
-The Cholesky core no longer has such chains. Every wide product of its lanes and tails is split in both operands, so that no partial product has an operand wider than 17 bits (13 x 13 in the lanes, 17 x 9 in the factorization tail and 16 x 12 in the substitution tail), and each multiplier reads operand registers of its own: a copy of both MAC operands per complex partial product, a copy of r 2^k per lane and component, and a stage of copies of the reciprocal square root in the factorization tail. Before these changes the same unit run gave -293.5 ps and +6 ps. A build of the same text with another seed of the synthesis order, run by hand outside make, gave +133.5 ps and +345 ps. The extra stage makes the factorization tail 12 cycles long, so consecutive columns of L start 19 cycles apart, and ``make test-chol_rate`` moves from 20.7 to 21.1 cycles per inverse at U = 8 (bound 33) and stays at 70.9 at U = 16 (bound 82). The unit's area grows from 49,591 to 53,005 um^2 and its registers from 41,190 to 45,544. A unit run without the MAC operand copies gave +133.8 ps and +303 ps at 51,832 um^2. The full design has not been synthesized with these changes.
+The Cholesky core no longer has such chains. Every wide product of its lanes and tails is split in both operands, so that no partial product has an operand wider than 17 bits (13 x 13 in the lanes, 17 x 9 in the factorization tail and 16 x 12 in the substitution tail), and each multiplier reads operand registers of its own: a copy of both MAC operands per complex partial product, four copies of r 2^k per lane, and a stage of copies of the reciprocal square root in the factorization tail. The pivot test and the normalization now share the first stage of the factorization tail, so both tail latencies and ``make test-chol_rate`` (20.7 and 70.9 cycles per inverse) are unchanged. Before these changes the same unit run gave -293.5 ps and +6 ps. The unit's area grows from 49,591 to 53,044 um^2 and its registers from 41,190 to 45,500. The worst netlist path now lies inside the shared reciprocal square root (``u_factor.u_rsqrt``), and the split products follow at +189.8 ps. A build of the same text with another seed of the synthesis order, run by hand outside make, gave +150.3 ps and +316 ps. The full design has not been synthesized with these changes.
 
 Weaknesses
 ----------
