@@ -63,3 +63,20 @@ bind kt_dfts_read kt_dfts_read_chk #(
     .feed_last      (feed.last),
     .idle           (idle)
 );
+
+bind kt_dfts_mux kt_dfts_mux_chk u_dfts_mux_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .pass_valid    (pass.valid),
+    .pass_ready    (pass.ready),
+    .pass_transform(pass.transform),
+    .pass_payload  ({pass.tag, pass.sc, pass.symbol, pass.job_last, pass.transform, pass.lane}),
+    .sme_valid     (sme.valid),
+    .sme_ready     (sme.ready),
+    .sme_transform (sme.transform),
+    .sme_payload   ({sme.tag, sme.sc, sme.symbol, sme.job_last, sme.transform, sme.lane}),
+    .out_valid     (out.valid),
+    .out_ready     (out.ready),
+    .out_transform (out.transform),
+    .out_payload   ({out.tag, out.sc, out.symbol, out.job_last, out.transform, out.lane})
+);
