@@ -482,6 +482,8 @@ A row streams into the IDFT at one point per cycle, and a change of row costs on
 
 The unit test drives the pass alone. It feeds retirement beats, answers reads from a scratch image in random order after 20 to 200 cycles, and checks every IDFT input point against the image, every SINR pulse and every beat's mu_bar16, cm, csh and erase flag against a reference written from ``doc/arithmetic.rst``, and the beats' time points against the IDFT's outputs. Two of its jobs are aborted, one while rows are read and one after beats have left.
 
+``kt_dfts_mux`` serves a waiting transform beat ahead of an SME beat, unless the SME beat is already on the output and not yet taken. An offered beat keeps the grant until the demapper takes it, so the output never changes under a withheld ready. Its checker ``kt_dfts_mux_chk`` asserts that both sources hold their beats, that each taken beat reaches the output unchanged from the source that was granted, and the priority rule, which tells the sources apart by the ``transform`` bit. ``make test-dfts_mux`` drives both inputs at random rates against random output stalls and compares every output beat with the beats each source showed. It also resets the mux while an SME beat is held ahead of a waiting transform beat, and then requires the transform beat to go first.
+
 Precoder export
 ~~~~~~~~~~~~~~~
 
