@@ -62,3 +62,19 @@ bind kt_pack kt_pack_chk u_pack_chk (
     .order_push        (req_fire),
     .order_push_ready  (order_push_ready)
 );
+
+bind kt_pack_lines kt_pack_lines_chk #(
+    .DEPTH(DEPTH)
+) u_pack_lines_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .abort     (abort),
+    .run_valid (run_valid),
+    .run_take  (run_take),
+    .run_tag   (run_tag),
+    .run_beats (run_beats),
+    .data_valid(data_valid),
+    .data_pop  (data_pop),
+    .data_last (data_last),
+    .head_tag  (line_head.tag)
+);
