@@ -305,7 +305,7 @@ The SINR sum of a DFT-s-OFDM layer first counts the subcarriers where the layer 
 
 We write the fault map of a job with DFT-s-OFDM layers as it arrives and do not hold it until the pass ends. Holding it would stop the stat link, which would stall the small-matrix engine before the job's last retirement beat, and the fence waits for that beat. Precoder lines and LLR beats are taken into separate queues, so lines of the next job never block the current job's LLRs, and the other way round.
 
-``HasIdft = 0`` removes the raw lanes of the demapper, ``kt_pack_pass``, the ``rho_bar`` registers and the products, and ``HasPrecoder = 0`` removes the precoder queue. The checker ``kt_pack_chk`` asserts that scratch, LLR and precoder requests stay inside their job's buffers and write each byte once, that the fence follows every scratch completion of its job, that the transform beats follow the beat format, and that the status follows the pass's last beat and every precoder block.
+``HasIdft = 0`` removes the raw lanes of the demapper, ``kt_pack_pass``, the ``rho_bar`` registers and the products, and ``HasPrecoder = 0`` removes the precoder queue. The checker ``kt_pack_chk`` asserts that scratch, LLR and precoder requests stay inside their job's buffers and write each byte once, that the fence follows every scratch completion of its job, that the transform beats follow the beat format, and that the status follows the pass's last beat and every precoder block. ``kt_pack_lines_chk`` asserts for both line queues that every data beat belongs to the oldest burst taken and that only the burst's last beat closes it.
 
 Transform-precoding IDFT
 ~~~~~~~~~~~~~~~~~~~~~~~~

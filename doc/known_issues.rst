@@ -195,6 +195,10 @@ Weaknesses
 - The engines of ``make test-sched`` are behavioral models that return fixed functions of each request, so the unit test checks the routing of base inverses, results, flags and order, not the step arithmetic.
 - The packer trusts the transform pass to send its beats in the order of the beat format. ``kt_pack_pass`` ends a layer's last line on the beat of symbol 11 that holds the last time point, and only the checker's ``a_pass_order`` catches a broken sequence.
 - The transform-pass LLRs and the precoder lines use ``kt_pack_lines`` queues of eight and 16 525-bit lines, which ``kt_fifo`` places in two-port RAMs. The synthesis figures below were taken with a precoder queue of eight lines.
+- ``kt_pack_lines`` drops a line of an aborted job only when no taken burst still owes data, which is right only while its consumer takes the bursts of the oldest job alone. A consumer that took a later job's burst while an aborted job's unclosed lines sat ahead of it would send those lines as that burst's data. ``kt_pack`` keeps the rule, and ``kt_pack_lines_chk`` asserts that every data beat belongs to the oldest burst taken.
+- The run requests of ``kt_pack_lines`` and ``kt_pack_drain`` fall without a take when their job is aborted. ``kt_pack`` decides on a take in the cycle it sees the request, so nothing is lost, but neither output is a valid and ready handshake that another consumer could hold.
+- ``kt_pack_stat`` starts a new fault-map line by letting its 4-bit entry counter wrap, and ``kt_dfts_read`` wraps its slot pointers at 32 by their width. Both rely on powers of two (16 entries of 32 bits per line, 32 slots), and neither checks this at elaboration.
+- The byte compaction per modulation and the line assembly are written twice, in ``kt_pack_pass`` and ``kt_pack_drain``, and ``kt_dfts_mux`` repeats the grant of ``kt_rd_arb`` with the first requester always ahead. A fix to one copy must be repeated in the other, where one function in ``kt_pack_pkg`` and one grant module could serve both.
 - Synthesized alone behind its flat-port wrapper (``make synth TOP=kt_pack_flat RTL_F=syn/kt_pack_flat.f``), the packer takes 54,376 cells and 34,847 um^2. The synthesis estimate with wires, clock tree and buffers meets 3,125 ps with 212 ps to spare, but the netlist itself misses it by 138 ps. Its worst path runs from the context port, which the wrapper gives an input delay of 625 ps, through the three-operand sum of a layer's LLR base in ``kt_pack_pass``. Paths from the first-beat flag of ``kt_pack_pass`` through its emit decision into the output stage of the line queue miss by up to 114 ps on unbuffered nets of high fanout. The packer has not been laid out.
 - The fault map of a job with DFT-s-OFDM layers is written during retirement, before the transform pass ends, and only its status record waits for the pass.
 - The Verilator build of the top-level testbench took 37 minutes on this machine (``make perf``), 35 of them in the C++ compile, and most of that in one 27 MB file whose main part is the coroutine that holds the testbench's test program. Every test task of the top-level testbench is compiled into it, so the build grows with each test file. ``make coverage`` pays the same build once.
