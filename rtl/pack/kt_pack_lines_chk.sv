@@ -1,4 +1,4 @@
-// Assertions for kt_pack_lines, attached by bind: every data beat belongs to the oldest burst taken.
+// Assertions for kt_pack_lines, attached by bind.
 module kt_pack_lines_chk
   import kt_pkg::*;
 #(
