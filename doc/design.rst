@@ -307,7 +307,7 @@ The SINR sum of a DFT-s-OFDM layer first counts the subcarriers where the layer 
 
 We write the fault map of a job with DFT-s-OFDM layers as it arrives and do not hold it until the pass ends. Holding it would stop the stat link, which would stall the small-matrix engine before the job's last retirement beat, and the fence waits for that beat. Precoder lines and LLR beats are taken into separate queues, so lines of the next job never block the current job's LLRs, and the other way round.
 
-``HasIdft = 0`` removes the raw lanes of the demapper, ``kt_pack_pass``, the ``rho_bar`` registers and the products, and ``HasPrecoder = 0`` removes the precoder queue. The checker ``kt_pack_chk`` asserts that scratch, LLR and precoder requests stay inside their job's buffers and write each byte once, that the fence follows every scratch completion of its job, that the transform beats follow the beat format, and that the status follows the pass's last beat and every precoder block.
+``HasIdft = 0`` removes the raw lanes of the demapper, ``kt_pack_pass``, the ``rho_bar`` registers and the products, and ``HasPrecoder = 0`` removes the precoder queue. The checker ``kt_pack_chk`` asserts that scratch, LLR and precoder requests stay inside their job's buffers and write each byte once, that the fence follows every scratch completion of its job, that the transform beats follow the beat format, and that the status follows the pass's last beat and every precoder block. ``kt_pack_lines_chk`` asserts for both line queues that every data beat belongs to the oldest burst taken and that only the burst's last beat closes it.
 
 Transform-precoding IDFT
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -483,6 +483,8 @@ When the job is aborted during its pass, no further read is issued and the row t
 A row streams into the IDFT at one point per cycle, and a change of row costs one cycle. The buffer holds 1,024 points, which covers 200 cycles of read latency with room for the tile reads that wait behind the pass on the sample port. ``make test-dfts_pass`` measures 1.000 points per cycle at N = 270 with the memory ready on 90% of cycles, and 0.87 at N = 1, where a row has 12 points.
 
 The unit test drives the pass alone. It feeds retirement beats, answers reads from a scratch image in random order after 20 to 200 cycles, and checks every IDFT input point against the image, every SINR pulse and every beat's mu_bar16, cm, csh and erase flag against a reference written from ``doc/arithmetic.rst``, and the beats' time points against the IDFT's outputs. Two of its jobs are aborted, one while rows are read and one after beats have left.
+
+``kt_dfts_mux`` serves a waiting transform beat ahead of an SME beat, unless the SME beat is already on the output and not yet taken. An offered beat keeps the grant until the demapper takes it, so the output never changes under a withheld ready. Its checker ``kt_dfts_mux_chk`` asserts that both sources hold their beats, that each taken beat reaches the output unchanged from the source that was granted, and the priority rule, which tells the sources apart by the ``transform`` bit. ``make test-dfts_mux`` drives both inputs at random rates against random output stalls and compares every output beat with the beats each source showed. It also resets the mux while an SME beat is held ahead of a waiting transform beat, and then requires the transform beat to go first.
 
 Precoder export
 ~~~~~~~~~~~~~~~
