@@ -41,7 +41,7 @@ Three cover points were missed in the previous run, and each is now dealt with:
 - ``c_fifo_full`` of the precoder's output buffer is reached by the group ``backlog`` of ``precoder``, whose output is held back for 500 of every 600 cycles.
 - ``c_saturated_output`` of the reciprocal is now the assertion ``a_output_not_clamped``, because the clamp never acts on a normalized input. The largest result is 2^18 - 4, at an input of 2^17, and ``common_recip`` drives every normalized input.
 
-``make mutants`` (MUTANT_JOBS=2) applied the 38 deliberate test bugs of ``dv/mutants/mutants.tsv`` and killed 34, in about 4 minutes. Of the four survivors, one is proved equivalent, two are waived as equivalent by reasoning and one is open. After the mutants, ``make mutants`` runs the proofs of ``dv/mutants/equiv.tsv`` (alone as ``make mutants-equiv``), which use the equivalence passes of Yosys on the changed module, flattened with everything below it. They include ``m32``, which ``precoder`` kills, as a control whose proof must fail, and it fails at 4 of 8,825 points.
+``make mutants`` (MUTANT_JOBS=2) applied the 38 deliberate test bugs of ``dv/mutants/mutants.tsv`` and killed 34, in about 4 minutes. Of the four survivors, one is proved equivalent, two are waived as equivalent by reasoning and one is open. After the mutants, ``make mutants`` runs the proofs of ``dv/mutants/equiv.tsv`` (alone as ``make mutants-equiv``), which use the equivalence passes of Yosys on the changed module, flattened with everything below it. They include ``m32``, which ``precoder`` kills, as a control whose proof must fail, and it fails at 4 of 5,095 points.
 
 - Mutant ``m34`` is proved equivalent: it widens the cast of the layer count from 6 to 7 bits in an unsigned comparison with a 6-bit index, and zero extension gives the same result at either width. ``make mutants-equiv`` proves ``kt_precoder_out`` with the mutant equal to the design.
 - Mutant ``m23`` is waived: it widens the lane array of the demapper's FIFO word from four lanes to six. The two added lanes are never written or read, because the four lanes in use keep their bit positions and the output takes them alone. The wider word moves ``kt_fifo`` from flops to its RAM path, and ``make formal`` proves the same count, ready, valid and word order at the ports of both paths (``fifo:flops``, ``fifo:ram``). The equivalence is shown by reasoning, because the two FIFO paths do not match register for register and the equivalence passes cannot pair them.

@@ -16,14 +16,24 @@ import run
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "equiv.tsv"
+# Every cell type is merged in forward sweeps only. The -fwd option still runs backward sweeps in
+# the Yosys release we use, and a backward sweep across the changed line adds an $equiv between two
+# different constants that can never be proved.
+CELL_TYPES = ["$not", "$pos", "$neg", "$and", "$or", "$xor", "$xnor", "$reduce_and", "$reduce_or",
+              "$reduce_xor", "$reduce_xnor", "$reduce_bool", "$shl", "$shr", "$sshl", "$sshr", "$shift",
+              "$shiftx", "$lt", "$le", "$eq", "$ne", "$eqx", "$nex", "$ge", "$gt", "$add", "$sub", "$mul",
+              "$logic_not", "$logic_and", "$logic_or", "$mux", "$pmux", "$bmux", "$demux", "$bwmux",
+              "$dff", "$dffe", "$sdff", "$sdffe", "$sdffce", "$adff", "$adffe", "$aldff", "$aldffe",
+              "$dffsr", "$dffsre", "$ff", "$dlatch", "$adlatch", "$dlatchsr", "$mem_v2"]
 PACKAGES = ["rtl/pkg/kt_pkg.sv"] + sorted(str(path.relative_to(ROOT)) for path in ROOT.glob("rtl/pkg/kt_*_if.sv"))
 
 
 def proofs():
     for line in TABLE.read_text().splitlines():
         if line and not line.startswith("#"):
-            ident, top, expect, sources = line.split("\t")
-            yield {"id": ident, "top": top, "expect": expect, "sources": sources.split()}
+            ident, top, expect, unpaired, sources = line.split("\t")
+            yield {"id": ident, "top": top, "expect": expect, "sources": sources.split(),
+                   "unpaired": [] if unpaired == "-" else unpaired.split()}
 
 
 def expand(sources):
@@ -39,12 +49,15 @@ def expand(sources):
 
 
 def read_design(files, top, name):
-    # The front end flattens the top and everything below it into one module, and memories become
-    # flops, so the proof takes the whole of the changed module.
+    # The front end flattens the top and everything below it into one module. RAMs stay $mem cells,
+    # which are merged like other cells and are not modelled by SAT, so an unmerged RAM gives free
+    # read data and can only make a proof fail. Case tables that the front end turned into ROMs are
+    # mapped to logic, because their generated names differ between gold and gate and never merge.
     return [f"read_slang --allow-toplevel-iface-ports --top {top} {' '.join(files)}",
             f"hierarchy -top {top}",
             "proc",
-            "memory",
+            "memory -nomap",
+            "memory_map -rom-only",
             "opt_clean",
             f"rename {top} {name}",
             f"design -stash {name}"]
@@ -60,18 +73,22 @@ def prove(proof, row, work, timeout):
     shutil.copytree(ROOT / "rtl", folder / "gate" / "rtl")
     if not run.apply(folder / "gate", row):
         return proof, "ERROR", "line gone", 0.0
+    # Signals of the unpaired column get no $equiv. This is meant for a register whose reset value
+    # the mutant changes, so that the proof is made on the signals it drives.
+    (folder / "unpaired.txt").write_text("".join(name + "\n" for name in proof["unpaired"]))
     gold = [str(ROOT / name) for name in files]
     gate = [str(folder / "gate" / name) for name in files]
     script = read_design(gold, proof["top"], "gold") + read_design(gate, proof["top"], "gate") + [
         "design -copy-from gold -as gold gold",
         "design -copy-from gate -as gate gate",
-        "equiv_make gold gate equiv",
+        f"equiv_make -blacklist {folder / 'unpaired.txt'} gold gate equiv",
         "hierarchy -top equiv",
-        # Pairs of cells with equivalent inputs get points of their own. Each is then proved alone,
-        # so an unchanged multiplier is not proved equal to its copy by one large SAT problem.
-        "equiv_struct",
-        "equiv_simple -seq 2",
-        "equiv_induct -seq 2",
+        # Cells of gold and gate with the same inputs are merged, so an unchanged multiplier is never
+        # proved equal to its copy by SAT and only the logic behind the changed line is left to prove.
+        f"equiv_struct -icells {' '.join('-fwonly ' + kind for kind in CELL_TYPES)}",
+        "opt_clean",
+        "equiv_simple -ignore-unknown-cells -seq 2",
+        "equiv_induct -ignore-unknown-cells -seq 2",
         "equiv_status -assert"]
     (folder / "equiv.ys").write_text("\n".join(script) + "\n")
     start = time.time()
