@@ -41,12 +41,12 @@ Three cover points were missed in the previous run, and each is now dealt with:
 - ``c_fifo_full`` of the precoder's output buffer is reached by the group ``backlog`` of ``precoder``, whose output is held back for 500 of every 600 cycles.
 - ``c_saturated_output`` of the reciprocal is now the assertion ``a_output_not_clamped``, because the clamp never acts on a normalized input. The largest result is 2^18 - 4, at an input of 2^17, and ``common_recip`` drives every normalized input.
 
-``make mutants`` (MUTANT_JOBS=2) applied the 38 deliberate test bugs of ``dv/mutants/mutants.tsv`` and killed 34, in about 4 minutes. Of the four survivors, two are proved equivalent and two are waived as equivalent by reasoning. After the mutants, ``make mutants`` runs the proofs of ``dv/mutants/equiv.tsv`` (alone as ``make mutants-equiv``, about 6 minutes with MUTANT_JOBS=2), which use the equivalence passes of Yosys on the changed module, flattened with everything below it. Cells of the design and the mutant with the same inputs are merged before SAT is run, so only the logic behind the changed line is proved, and RAMs are merged as whole cells. Each proof shows that the paired signals of the design and the mutant, once equal for two cycles, stay equal, and it takes their equality after reset as given. They include ``m32``, which ``precoder`` kills, as a control whose proof must fail, and it fails at 4 of 5,095 points.
+``make mutants`` (MUTANT_JOBS=2) applied the 38 deliberate test bugs of ``dv/mutants/mutants.tsv`` and killed 34, in about 4 minutes. Of the four survivors, three are proved equivalent and one is waived as equivalent by reasoning. After the mutants, ``make mutants`` runs the proofs of ``dv/mutants/equiv.tsv`` (alone as ``make mutants-equiv``, about 6 minutes with MUTANT_JOBS=2), which use the equivalence passes of Yosys on the changed module, flattened with everything below it. Cells of the design and the mutant with the same inputs are merged before SAT is run, so only the logic behind the changed line is proved, and RAMs are merged as whole cells. Each proof shows that the paired signals of the design and the mutant, once equal for two cycles, stay equal, and it takes their equality after reset as given. They include ``m32``, which ``precoder`` kills, as a control whose proof must fail, and it fails at 4 of 5,095 points.
 
 - Mutant ``m20`` is proved equivalent: the changed comparison differs only at a pivot of exactly 16 bits, where both forms give a shift of zero. ``make mutants-equiv`` proves ``kt_chol_factor`` with the mutant equal to the design. After the merge, the three bits of the shift are the only points left to SAT.
+- Mutant ``m30`` is proved equivalent: the wrong reset value of the packer's request-shown flag lasts into the first cycle after reset only. In that cycle the request register is empty by its own reset, and the flag only keeps a held request up, so ``wr.req_valid`` is unchanged, and from the next edge on the flag follows the same logic as in the design. ``make mutants-equiv`` proves ``kt_pack`` with the mutant equal to the design. The flag (``req_shown_q``) is left unpaired in the table, because it differs from the design's flag in that first cycle, and ``wr.req_valid`` is the only point left to SAT.
 - Mutant ``m34`` is proved equivalent: it widens the cast of the layer count from 6 to 7 bits in an unsigned comparison with a 6-bit index, and zero extension gives the same result at either width. ``make mutants-equiv`` proves ``kt_precoder_out`` with the mutant equal to the design.
 - Mutant ``m23`` is waived: it widens the lane array of the demapper's FIFO word from four lanes to six. The two added lanes are never written or read, because the four lanes in use keep their bit positions and the output takes them alone. The wider word moves ``kt_fifo`` from flops to its RAM path, and ``make formal`` proves the same count, ready, valid and word order at the ports of both paths (``fifo:flops``, ``fifo:ram``). The equivalence is shown by reasoning, because the two FIFO paths do not match register for register and the equivalence passes cannot pair them. With the merge, the proof of ``kt_demap`` still fails at the bits of the output's LLR lanes, whose words come from a RAM in the mutant and from flops in the design, and it ended without a result after 6 minutes under a 6 GB memory limit. It is not in ``dv/mutants/equiv.tsv``.
-- Mutant ``m30`` is waived: the wrong reset value of the packer's request-shown flag lasts into the first cycle after reset only. In that cycle the request register is empty by its own reset, and the flag only keeps a held request up, so ``wr.req_valid`` is unchanged, and from the next edge on the flag follows the same logic as in the design. The equivalence is shown by reasoning. The equivalence passes were stopped on ``kt_pack`` after 12 minutes at 13 GB, because the front end flattens the packer's line buffers, which gave more than 600,000 equivalence points.
 
 Three survivors of the previous run are now killed. ``m01`` fails ``a_sum_token_issued`` in ``gram``, because a token left in the array's pipeline from its random start state leaves without having been issued. ``m03`` fails ``chol_fourstate``, which runs the ``chol_small`` configuration in the four-state simulator from reset alone. Its select reaches one bit past the context number and reads an unknown bit, which the random two-state start of the other Cholesky tests reads as zero. ``m26`` fails ``a_chan_read_in_tile`` in ``ingress``, because its extra read is for a layer pair past the tile.
 
