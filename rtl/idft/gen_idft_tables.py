@@ -9,7 +9,8 @@ MAX_RB = 270
 PHASE_BITS = 32
 COARSE_BITS = 10
 FINE_BITS = 10
-UNIT = 1 << 16
+UNIT = 1 << 17
+TW_BITS = 19
 
 
 def round_half_up(value):
@@ -53,7 +54,7 @@ def norm(length):
     while (1 << shift) ** 2 < length:
         shift += 1
     mantissa = round_half_up(2 ** (16 + shift) / math.sqrt(length))
-    if not UNIT <= mantissa < 2 * UNIT:
+    if not 1 << 16 <= mantissa < 1 << 17:
         raise SystemExit(f"normalization of length {length} out of range")
     return mantissa, shift
 
@@ -95,7 +96,7 @@ def circle_entries(width, count, denominator):
     lines = []
     for index in range(count):
         re, im = unit_circle(index, denominator)
-        lines.append(f"      {width}'d{index}: value = '{{{signed(re, 18)}, {signed(im, 18)}}};")
+        lines.append(f"      {width}'d{index}: value = '{{{signed(re, TW_BITS)}, {signed(im, TW_BITS)}}};")
     return lines
 
 
@@ -107,7 +108,7 @@ def butterfly_entries():
         for exponent in range(radix):
             re, im = unit_circle(exponent, radix)
             lines.append(f"      {{4'd{radix}, 4'd{exponent}}}: value = "
-                         f"'{{{signed(re, 18)}, {signed(im, 18)}}};")
+                         f"'{{{signed(re, TW_BITS)}, {signed(im, TW_BITS)}}};")
     return lines
 
 
@@ -150,8 +151,8 @@ def main():
         "  endfunction",
         "",
         "  // TWIDDLES",
-        "  function automatic kt_idft_cplx_t kt_idft_coarse(logic [KtIdftCoarseW-3:0] index);",
-        "    kt_idft_cplx_t value;",
+        "  function automatic kt_idft_tw_t kt_idft_coarse(logic [KtIdftCoarseW-3:0] index);",
+        "    kt_idft_tw_t value;",
         "    unique case (index)",
     ]
     out += circle_entries(COARSE_BITS - 2, 1 << (COARSE_BITS - 2), 1 << COARSE_BITS)
@@ -161,8 +162,8 @@ def main():
         "    return value;",
         "  endfunction",
         "",
-        "  function automatic kt_idft_cplx_t kt_idft_fine(logic [KtIdftFineW-1:0] index);",
-        "    kt_idft_cplx_t value;",
+        "  function automatic kt_idft_tw_t kt_idft_fine(logic [KtIdftFineW-1:0] index);",
+        "    kt_idft_tw_t value;",
         "    unique case (index)",
     ]
     out += circle_entries(FINE_BITS, 1 << FINE_BITS, 1 << (COARSE_BITS + FINE_BITS))
@@ -173,9 +174,9 @@ def main():
         "  endfunction",
         "",
         "  // BUTTERFLY CONSTANTS",
-        "  function automatic kt_idft_cplx_t kt_idft_root(logic [KtIdftRadixW-1:0] radix,",
-        "                                                 logic [KtIdftRadixW-1:0] exponent);",
-        "    kt_idft_cplx_t value;",
+        "  function automatic kt_idft_tw_t kt_idft_root(logic [KtIdftRadixW-1:0] radix,",
+        "                                               logic [KtIdftRadixW-1:0] exponent);",
+        "    kt_idft_tw_t value;",
         "    unique case ({radix, exponent})",
     ]
     out += butterfly_entries()

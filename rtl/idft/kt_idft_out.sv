@@ -18,7 +18,7 @@ module kt_idft_out
 
   localparam int Banks = 2;
   localparam int ShiftW = 6;
-  localparam int ShiftMax = 35;  // products stay below 2^34, so larger shifts give zero
+  localparam int ShiftMax = KtIdftMantW + KtIdftNormW;  // the product is below 2^(ShiftMax-1), so larger shifts give zero
   localparam int ProductW = KtIdftMantW + KtIdftNormW + 1;
   localparam int ResultMax = (1 << (KtXW - 1)) - 1;
 

@@ -12,6 +12,7 @@ module kt_idft_out_chk
     input logic                          write_last,
     input logic [KtIdftAddrW-1:0]        write_addr,
     input logic [KtIdftIndexW-1:0]       write_index,
+    input kt_idft_cplx_t                 write_value,
     input logic                          wr_bank,
     input logic                          issue,
     input logic                          rd_bank,
@@ -42,6 +43,14 @@ module kt_idft_out_chk
     end
   end
 
+  function automatic logic stored_exactly(logic signed [KtIdftMantW-1:0] re,
+                                          logic signed [KtIdftMantW-1:0] im);
+    logic signed [KtIdftMantW-1:0] limit;
+    limit = KtIdftMantW'(1) <<< (KtIdftStoreW - 1);
+    return (re >= -limit && re < limit && im >= -limit && im < limit)
+        || (re[KtIdftCoarseShift-1:0] == '0 && im[KtIdftCoarseShift-1:0] == '0);
+  endfunction
+
   a_banks_apart :
   assert property (write && issue |-> wr_bank != rd_bank);
 
@@ -53,6 +62,9 @@ module kt_idft_out_chk
 
   a_read_full_bank :
   assert property (issue |-> bank_full[rd_bank]);
+
+  a_word_exact :
+  assert property (write |-> stored_exactly(write_value.re, write_value.im));
 
   a_fifo_room :
   assert property (push |-> fifo_ready);

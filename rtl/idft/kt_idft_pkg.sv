@@ -9,10 +9,13 @@ package kt_idft_pkg;
   localparam int KtIdftRadixW = 4;
   localparam int KtIdftMaxRadix = 10;
   localparam int KtIdftGrowthW = 3;
-  localparam int KtIdftMantW = 18;  // stored I and Q
-  localparam int KtIdftTwW = 18;  // twiddles and butterfly constants, Q1.16
-  localparam int KtIdftZW = 19;  // twiddled input of the butterfly
-  localparam int KtIdftAccW = 40;
+  localparam int KtIdftMantW = 21;  // I and Q between stages
+  localparam int KtIdftStoreW = 19;  // I and Q of a buffer word
+  localparam int KtIdftCoarseShift = KtIdftMantW - KtIdftStoreW;
+  localparam int KtIdftTwW = 19;  // twiddles and butterfly constants, Q1.17
+  localparam int KtIdftTwFrac = 17;
+  localparam int KtIdftZW = 22;  // twiddled input of the butterfly
+  localparam int KtIdftAccW = 42;
   localparam int KtIdftExpW = 8;  // signed frame exponent
   localparam int KtIdftShiftW = 5;  // block-floating-point headroom, 0 to 17
   localparam int KtIdftPhaseW = 32;
@@ -25,6 +28,19 @@ package kt_idft_pkg;
     logic signed [KtIdftMantW-1:0] re;
     logic signed [KtIdftMantW-1:0] im;
   } kt_idft_cplx_t;
+
+  typedef struct packed {
+    logic signed [KtIdftTwW-1:0] re;
+    logic signed [KtIdftTwW-1:0] im;
+  } kt_idft_tw_t;
+
+  // Buffer word. A value whose I or Q does not fit the stored width is a
+  // multiple of 2^KtIdftCoarseShift and is kept shifted down by that much.
+  typedef struct packed {
+    logic                           coarse;
+    logic signed [KtIdftStoreW-1:0] re;
+    logic signed [KtIdftStoreW-1:0] im;
+  } kt_idft_word_t;
 
   typedef struct packed {
     logic [KtIdftRadixW-1:0]  radix;

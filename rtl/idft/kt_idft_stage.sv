@@ -24,14 +24,15 @@ module kt_idft_stage
   localparam int TwiddleIndexW = KtIdftCoarseW + KtIdftFineW;
   localparam int PhaseDrop = KtIdftPhaseW - TwiddleIndexW;
   localparam int QuarterW = KtIdftCoarseW - 2;
-  localparam int ProductW = 2 * KtIdftTwW;
+  localparam int TwProductW = 2 * KtIdftTwW;
+  localparam int ZProductW = KtIdftMantW + KtIdftTwW;
+  localparam int StoreTopW = KtIdftMantW - KtIdftStoreW + 1;
   localparam int RootLowW = 10;  // low root bits of the split lane multipliers
   localparam int RootHighW = KtIdftTwW - RootLowW;
   localparam int PartialHighW = KtIdftZW + RootHighW;
   localparam int PartialLowW = KtIdftZW + RootLowW + 1;
   localparam int TokenW = $bits(kt_idft_token_t);
 
-  typedef logic signed [KtIdftTwW-1:0] tw_t;
   typedef logic signed [KtIdftZW-1:0] z_t;
   typedef logic signed [KtIdftAccW-1:0] acc_t;
 
@@ -65,13 +66,15 @@ module kt_idft_stage
   endfunction
 
   // Round half to even, for the butterfly outputs whose low bits are often all zero.
-  function automatic logic signed [KtIdftMantW-1:0] round_even(acc_t value,
-                                                                logic [KtIdftGrowthW-1:0] growth);
+  function automatic logic signed [KtIdftMantW-1:0] round_even(acc_t value, logic [5:0] shift);
     acc_t sum;
-    logic [5:0] shift;
-    shift = 6'd16 + 6'(growth);
     sum = value + (acc_t'(1) <<< (shift - 6'd1)) - acc_t'(1) + acc_t'(value[shift]);
     return KtIdftMantW'(sum >>> shift);
+  endfunction
+
+  // top bits of a value, which fits a buffer word at the fine scale when they all equal the sign
+  function automatic logic fits_store(logic [StoreTopW-1:0] top);
+    return (top == '0) || (top == '1);
   endfunction
 
   // WRITE SIDE
@@ -277,14 +280,14 @@ module kt_idft_stage
   // TWIDDLE
   logic [TwiddleIndexW-1:0]       tw_index;
   logic [1:0]                     quadrant_2;
-  kt_idft_cplx_t                  quarter_2;
-  kt_idft_cplx_t                  fine_2;
-  kt_idft_cplx_t                  coarse_3;
-  kt_idft_cplx_t                  fine_3;
-  logic signed [ProductW-1:0]     tw_product_4 [4];
-  kt_idft_cplx_t                  twiddle_4;
-  (* keep *) kt_idft_cplx_t       twiddle_5;
-  (* keep *) kt_idft_cplx_t       twiddle_cross_5;  // copy for the cross products
+  kt_idft_tw_t                    quarter_2;
+  kt_idft_tw_t                    fine_2;
+  kt_idft_tw_t                    coarse_3;
+  kt_idft_tw_t                    fine_3;
+  logic signed [TwProductW-1:0]   tw_product_4 [4];
+  kt_idft_tw_t                    twiddle_4;
+  (* keep *) kt_idft_tw_t         twiddle_5;
+  (* keep *) kt_idft_tw_t         twiddle_cross_5;  // copy for the cross products
 
   always_ff @(posedge clk) begin
     tw_index <= TwiddleIndexW'((phase + (KtIdftPhaseW'(1) << (PhaseDrop - 1))) >> PhaseDrop);
@@ -310,8 +313,10 @@ module kt_idft_stage
     twiddle_cross_5 <= twiddle_4;
   end
 
-  assign twiddle_4.re = KtIdftTwW'((tw_product_4[0] - tw_product_4[1] + (ProductW'(1) <<< 15)) >>> 16);
-  assign twiddle_4.im = KtIdftTwW'((tw_product_4[2] + tw_product_4[3] + (ProductW'(1) <<< 15)) >>> 16);
+  assign twiddle_4.re = KtIdftTwW'((tw_product_4[0] - tw_product_4[1]
+      + (TwProductW'(1) <<< (KtIdftTwFrac - 1))) >>> KtIdftTwFrac);
+  assign twiddle_4.im = KtIdftTwW'((tw_product_4[2] + tw_product_4[3]
+      + (TwProductW'(1) <<< (KtIdftTwFrac - 1))) >>> KtIdftTwFrac);
 
   // DATA ALIGNMENT
   kt_idft_cplx_t                  value_2;
@@ -333,7 +338,7 @@ module kt_idft_stage
   end
 
   // TWIDDLE PRODUCT
-  logic signed [ProductW-1:0]     z_product_6 [4];
+  logic signed [ZProductW-1:0]    z_product_6 [4];
   z_t                             z_re;
   z_t                             z_im;
 
@@ -346,8 +351,10 @@ module kt_idft_stage
     z_product_6[3] <= value_cross_5.im * twiddle_cross_5.re;
   end
 
-  assign z_re = KtIdftZW'((z_product_6[0] - z_product_6[1] + (ProductW'(1) <<< 15)) >>> 16);
-  assign z_im = KtIdftZW'((z_product_6[2] + z_product_6[3] + (ProductW'(1) <<< 15)) >>> 16);
+  assign z_re = KtIdftZW'((z_product_6[0] - z_product_6[1]
+      + (ZProductW'(1) <<< (KtIdftTwFrac - 1))) >>> KtIdftTwFrac);
+  assign z_im = KtIdftZW'((z_product_6[2] + z_product_6[3]
+      + (ZProductW'(1) <<< (KtIdftTwFrac - 1))) >>> KtIdftTwFrac);
 
   // BUTTERFLY LANES
   // Lane q multiplies input p by the root of exponent q p mod r, kept by adding q per input.
@@ -393,17 +400,17 @@ module kt_idft_stage
     end
 
     // Each product is split at bit 10 of the root and the partial products are
-    // summed in the next adder stage, because the 19 x 18 product had no slack
+    // summed in the next adder stage, because the whole product had no slack
     // in one cycle. Every lane keeps its own copy of z, and the products of
     // z_re and of z_im read separate copies of the root, so that no operand
     // register is shared between lanes and every root bit feeds one product.
     // The copies are marked keep, because synthesis otherwise joins equal
     // registers into one of high fanout.
-    kt_idft_cplx_t root;
+    kt_idft_tw_t root;
     (* keep *) z_t lane_z_re_7;
     (* keep *) z_t lane_z_im_7;
-    (* keep *) kt_idft_cplx_t root_by_re_7;  // root read by the products of z_re
-    (* keep *) kt_idft_cplx_t root_by_im_7;  // root read by the products of z_im
+    (* keep *) kt_idft_tw_t root_by_re_7;  // root read by the products of z_re
+    (* keep *) kt_idft_tw_t root_by_im_7;  // root read by the products of z_im
 
     assign root = (q < side[6].radix) ? kt_idft_root(side[6].radix, exp_next) : '0;
 
@@ -491,20 +498,27 @@ module kt_idft_stage
   logic [KtIdftRadixW-1:0]        emit_left;
   logic [KtIdftRadixW-1:0]        emit_q;
   logic [KtIdftAddrW-1:0]         emit_addr;
+  logic [5:0]                     fine_shift;
+  logic                           round_valid;
+  kt_idft_token_t                 round_token;  // value at the coarse scale
+  kt_idft_cplx_t                  round_fine;
   logic                           emit_valid;
   kt_idft_token_t                 emit_token;
   logic [CreditW-1:0]             fifo_count;
   logic                           fifo_ready;
 
   assign load = valid[9] && side[9].close;
+  assign fine_shift = 6'(KtIdftTwFrac) + 6'(hold_growth);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       emit_left <= '0;
       emit_q <= '0;
+      round_valid <= 1'b0;
       emit_valid <= 1'b0;
     end else begin
-      emit_valid <= emit_left != '0;
+      round_valid <= emit_left != '0;
+      emit_valid <= round_valid;
       if (load) begin
         emit_left <= side[9].radix;
         emit_q <= '0;
@@ -515,15 +529,28 @@ module kt_idft_stage
     end
   end
 
+  // Each result is rounded at both scales, and the fine one is kept where
+  // both of its parts fit a buffer word.
   always_ff @(posedge clk) begin
     if (emit_left != '0) begin
-      emit_token.value.re <= round_even(hold_re[emit_q], hold_growth);
-      emit_token.value.im <= round_even(hold_im[emit_q], hold_growth);
-      emit_token.addr <= emit_addr;
-      emit_token.index <= hold_index;
-      emit_token.exponent <= hold_exponent;
-      emit_token.tag <= hold_tag;
-      emit_token.last <= hold_frame_last && (emit_left == 1);
+      round_fine.re <= round_even(hold_re[emit_q], fine_shift);
+      round_fine.im <= round_even(hold_im[emit_q], fine_shift);
+      round_token.value.re <= round_even(hold_re[emit_q], fine_shift + 6'(KtIdftCoarseShift))
+          <<< KtIdftCoarseShift;
+      round_token.value.im <= round_even(hold_im[emit_q], fine_shift + 6'(KtIdftCoarseShift))
+          <<< KtIdftCoarseShift;
+      round_token.addr <= emit_addr;
+      round_token.index <= hold_index;
+      round_token.exponent <= hold_exponent;
+      round_token.tag <= hold_tag;
+      round_token.last <= hold_frame_last && (emit_left == 1);
+    end
+    if (round_valid) begin
+      emit_token <= round_token;
+      if (fits_store(round_fine.re[KtIdftMantW-1-:StoreTopW])
+          && fits_store(round_fine.im[KtIdftMantW-1-:StoreTopW])) begin
+        emit_token.value <= round_fine;
+      end
     end
     if (load) begin
       hold_growth <= side[9].growth;

@@ -12,6 +12,7 @@ module kt_idft_stage_chk
     input logic                           write_last,
     input logic        [KtIdftAddrW-1:0]  write_addr,
     input logic        [KtIdftIndexW-1:0] write_index,
+    input kt_idft_cplx_t                  write_value,
     input logic                           wr_bank,
     input logic                           issue,
     input logic                           rd_bank,
@@ -56,9 +57,17 @@ module kt_idft_stage_chk
   function automatic logic fits(logic signed [KtIdftAccW-1:0] value,
                                 logic [KtIdftGrowthW-1:0] growth);
     logic signed [KtIdftAccW-1:0] shifted;
-    shifted = value >>> (16 + int'(growth));
+    shifted = value >>> (KtIdftTwFrac + int'(growth));
     return shifted >= -(KtIdftAccW'(1) <<< (KtIdftMantW - 1))
         && shifted < (KtIdftAccW'(1) <<< (KtIdftMantW - 1)) - 1;
+  endfunction
+
+  function automatic logic stored_exactly(logic signed [KtIdftMantW-1:0] re,
+                                          logic signed [KtIdftMantW-1:0] im);
+    logic signed [KtIdftMantW-1:0] limit;
+    limit = KtIdftMantW'(1) <<< (KtIdftStoreW - 1);
+    return (re >= -limit && re < limit && im >= -limit && im < limit)
+        || (re[KtIdftCoarseShift-1:0] == '0 && im[KtIdftCoarseShift-1:0] == '0);
   endfunction
 
   // BUFFERS
@@ -73,6 +82,9 @@ module kt_idft_stage_chk
 
   a_read_full_bank :
   assert property (issue |-> bank_full[rd_bank]);
+
+  a_word_exact :
+  assert property (write |-> stored_exactly(write_value.re, write_value.im));
 
   // BUTTERFLY SUMS
   logic acc_clear;
