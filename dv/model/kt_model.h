@@ -154,7 +154,7 @@ typedef struct {
   int32_t headroom[KT_MODEL_IDFT_STAGES];  // h of each stage
   int32_t frame_exp[KT_MODEL_IDFT_STAGES + 1];  // E_0 to E_4
   int32_t norm;            // N
-  int32_t shift;           // 16 + t - E_4, before the cap at 35
+  int32_t shift;           // 16 + t - E_4, before the cap at 38
   int32_t peak_butterfly;  // largest |X_q| component of the stages with r > 1
   int32_t range_errors;    // a_p, z_p, sums or B outside their stated widths
 } kt_model_idft_info_t;

@@ -42,6 +42,14 @@ int64_t round_real(long double v) { return int64_t(std::floor(v + 0.5L)); }
 
 const long double kPi = 3.141592653589793238462643383279502884L;
 
+// WIDTHS
+const int kFrac = 17;        // twiddles and butterfly roots, Q1.17
+const int kValueBits = 21;   // I and Q of a buffer value
+const int kStoreBits = 19;   // stored I and Q of a value at the fine scale
+const int kAccBits = 42;     // butterfly sums
+const int kShiftCap = 38;    // products V N stay below 2^37
+const long double kUnit = 131072.0L;
+
 struct cplx {
   int64_t re, im;
 };
@@ -53,13 +61,13 @@ struct idft_tables_t {
   cplx root[11][10];  // c(r, e) for r = 1 to 10
   idft_tables_t() {
     for (int k = 0; k < 256; k++)
-      quarter[k] = {round_real(65536.0L * std::cos(2 * kPi * k / 1024)), round_real(65536.0L * std::sin(2 * kPi * k / 1024))};
+      quarter[k] = {round_real(kUnit * std::cos(2 * kPi * k / 1024)), round_real(kUnit * std::sin(2 * kPi * k / 1024))};
     for (int f = 0; f < 1024; f++)
-      fine[f] = {round_real(65536.0L * std::cos(2 * kPi * f / 1048576)),
-                 round_real(65536.0L * std::sin(2 * kPi * f / 1048576))};
+      fine[f] = {round_real(kUnit * std::cos(2 * kPi * f / 1048576)),
+                 round_real(kUnit * std::sin(2 * kPi * f / 1048576))};
     for (int r = 1; r <= 10; r++)
       for (int e = 0; e < r; e++)
-        root[r][e] = {round_real(65536.0L * std::cos(2 * kPi * e / r)), round_real(65536.0L * std::sin(2 * kPi * e / r))};
+        root[r][e] = {round_real(kUnit * std::cos(2 * kPi * e / r)), round_real(kUnit * std::sin(2 * kPi * e / r))};
   }
 };
 
@@ -84,7 +92,7 @@ cplx twiddle(uint32_t phase) {
   cplx fine = t.fine[index & 1023];
   wide_t re = wide_t(coarse.re) * fine.re - wide_t(coarse.im) * fine.im;
   wide_t im = wide_t(coarse.re) * fine.im + wide_t(coarse.im) * fine.re;
-  return {int64_t(rnd(re, 16)), int64_t(rnd(im, 16))};
+  return {int64_t(rnd(re, kFrac)), int64_t(rnd(im, kFrac))};
 }
 
 bool supported(int32_t rb_count) {
@@ -144,7 +152,7 @@ int32_t kt_model_idft(int32_t rb_count, const int32_t *in, int32_t *out, kt_mode
     // headroom
     uint64_t bits = 0;
     for (const cplx &v : buffer) bits |= fold(v.re) | fold(v.im);
-    const int headroom = bits ? 17 - nbits(bits) : 0;
+    const int headroom = bits ? kValueBits - 1 - nbits(bits) : 0;
     inf.headroom[s] = headroom;
 
     // twiddle step of this stage, round(2^32 / (L_s r))
@@ -156,11 +164,11 @@ int32_t kt_model_idft(int32_t rb_count, const int32_t *in, int32_t *out, kt_mode
         for (int p = 0; p < r; p++) {
           cplx v = buffer[j + stride * p + r * stride * row];
           wide_t a_re = wide_t(v.re) << headroom, a_im = wide_t(v.im) << headroom;
-          if (!fits(a_re, 18) || !fits(a_im, 18)) inf.range_errors++;
+          if (!fits(a_re, kValueBits) || !fits(a_im, kValueBits)) inf.range_errors++;
           cplx w = twiddle(uint32_t((uint64_t(row) * p * step) & 0xFFFFFFFFu));
-          wide_t z_re = rnd(a_re * w.re - a_im * w.im, 16);
-          wide_t z_im = rnd(a_re * w.im + a_im * w.re, 16);
-          if (!fits(z_re, 19) || !fits(z_im, 19)) inf.range_errors++;
+          wide_t z_re = rnd(a_re * w.re - a_im * w.im, kFrac);
+          wide_t z_im = rnd(a_re * w.im + a_im * w.re, kFrac);
+          if (!fits(z_re, kValueBits + 1) || !fits(z_im, kValueBits + 1)) inf.range_errors++;
           z[p] = {int64_t(z_re), int64_t(z_im)};
         }
 
@@ -171,9 +179,15 @@ int32_t kt_model_idft(int32_t rb_count, const int32_t *in, int32_t *out, kt_mode
             sum_re += wide_t(z[p].re) * c.re - wide_t(z[p].im) * c.im;
             sum_im += wide_t(z[p].re) * c.im + wide_t(z[p].im) * c.re;
           }
-          if (!fits(sum_re, 40) || !fits(sum_im, 40)) inf.range_errors++;
-          wide_t x_re = rne(sum_re, 16 + gain), x_im = rne(sum_im, 16 + gain);
-          if (!fits(x_re, 18) || !fits(x_im, 18)) inf.range_errors++;
+          if (!fits(sum_re, kAccBits) || !fits(sum_im, kAccBits)) inf.range_errors++;
+          wide_t x_re = rne(sum_re, kFrac + gain), x_im = rne(sum_im, kFrac + gain);
+          // coarse scale, where the fine value does not fit the stored width
+          if (!fits(x_re, kStoreBits) || !fits(x_im, kStoreBits)) {
+            const int coarse = kValueBits - kStoreBits;
+            x_re = rne(sum_re, kFrac + gain + coarse) * (wide_t(1) << coarse);
+            x_im = rne(sum_im, kFrac + gain + coarse) * (wide_t(1) << coarse);
+          }
+          if (!fits(x_re, kValueBits) || !fits(x_im, kValueBits)) inf.range_errors++;
           if (r > 1) {
             int64_t peak = std::max(x_re >= 0 ? int64_t(x_re) : -int64_t(x_re), x_im >= 0 ? int64_t(x_im) : -int64_t(x_im));
             if (peak > inf.peak_butterfly) inf.peak_butterfly = int32_t(peak);
@@ -196,8 +210,8 @@ int32_t kt_model_idft(int32_t rb_count, const int32_t *in, int32_t *out, kt_mode
   inf.norm = int32_t(norm);
   inf.shift = shift;
   for (int32_t n = 0; n < points; n++) {
-    out[2 * n] = int32_t(sat16(rnd(wide_t(buffer[n].re) * norm, std::min(shift, 35))));
-    out[2 * n + 1] = int32_t(sat16(rnd(wide_t(buffer[n].im) * norm, std::min(shift, 35))));
+    out[2 * n] = int32_t(sat16(rnd(wide_t(buffer[n].re) * norm, std::min(shift, kShiftCap))));
+    out[2 * n + 1] = int32_t(sat16(rnd(wide_t(buffer[n].im) * norm, std::min(shift, kShiftCap))));
   }
   return 0;
 }

@@ -1588,43 +1588,44 @@ int32_t idft_input(const std::string &kind, int points, int bin, double phase, i
 }
 
 // Every length and kind against the direct transform, with the range figures the model reports.
-void idft_against_direct(const std::vector<std::string> &kinds) {
+void idft_against_direct(const std::vector<std::string> &kinds, int draws = 1) {
   std::vector<double> worst_rms(kinds.size()), worst_peak(kinds.size());
   int worst_exp = -100, least_shift = 100, worst_butterfly = 0, range_errors = 0;
   for (int rb : idft_lengths()) {
     const int points = 12 * rb;
     std::vector<int32_t> in(2 * points), out(2 * points);
-    for (size_t kind = 0; kind < kinds.size(); kind++) {
-      const int bin = uniform(0, points - 1);
-      const double phase = 2 * M_PI * uniform(0, 4095) / 4096;
-      for (int k = 0; k < points; k++)
-        for (int c = 0; c < 2; c++) in[2 * k + c] = idft_input(kinds[kind], points, bin, phase, k, c);
+    for (size_t kind = 0; kind < kinds.size(); kind++)
+      for (int draw = 0; draw < draws; draw++) {
+        const int bin = uniform(0, points - 1);
+        const double phase = 2 * M_PI * uniform(0, 4095) / 4096;
+        for (int k = 0; k < points; k++)
+          for (int c = 0; c < 2; c++) in[2 * k + c] = idft_input(kinds[kind], points, bin, phase, k, c);
 
-      kt_model_idft_info_t info;
-      check(kt_model_idft(rb, in.data(), out.data(), &info) == 0, "idft: N_RB %d refused", rb);
-      idft_error_t e = idft_error(in, out);
-      double rms_limit = 0.45 + 1.5e-4 * e.sigma, peak_limit = 2.5 + 6e-4 * e.sigma;
-      check(e.rms <= rms_limit && e.peak <= peak_limit, "idft: M %d %s error %.3f RMS %.3f peak, limits %.3f %.3f",
-            points, kinds[kind].c_str(), e.rms, e.peak, rms_limit, peak_limit);
-      worst_rms[kind] = std::max(worst_rms[kind], e.rms / rms_limit);
-      worst_peak[kind] = std::max(worst_peak[kind], e.peak / peak_limit);
+        kt_model_idft_info_t info;
+        check(kt_model_idft(rb, in.data(), out.data(), &info) == 0, "idft: N_RB %d refused", rb);
+        idft_error_t e = idft_error(in, out);
+        double rms_limit = 0.45 + 1.5e-4 * e.sigma, peak_limit = 2.5 + 6e-4 * e.sigma;
+        check(e.rms <= rms_limit && e.peak <= peak_limit, "idft: M %d %s error %.3f RMS %.3f peak, limits %.3f %.3f",
+              points, kinds[kind].c_str(), e.rms, e.peak, rms_limit, peak_limit);
+        worst_rms[kind] = std::max(worst_rms[kind], e.rms / rms_limit);
+        worst_peak[kind] = std::max(worst_peak[kind], e.peak / peak_limit);
 
-      for (int s = 0; s <= KT_MODEL_IDFT_STAGES; s++) worst_exp = std::max(worst_exp, int(info.frame_exp[s]));
-      check(info.frame_exp[4] >= -68 && info.frame_exp[4] <= 14, "idft: M %d %s E_4 %d", points, kinds[kind].c_str(),
-            info.frame_exp[4]);
-      least_shift = std::min(least_shift, int(info.shift));
-      worst_butterfly = std::max(worst_butterfly, int(info.peak_butterfly));
-      range_errors += info.range_errors;
-    }
+        for (int s = 0; s <= KT_MODEL_IDFT_STAGES; s++) worst_exp = std::max(worst_exp, int(info.frame_exp[s]));
+        check(info.frame_exp[4] >= -76 && info.frame_exp[4] <= 11, "idft: M %d %s E_4 %d", points, kinds[kind].c_str(),
+              info.frame_exp[4]);
+        least_shift = std::min(least_shift, int(info.shift));
+        worst_butterfly = std::max(worst_butterfly, int(info.peak_butterfly));
+        range_errors += info.range_errors;
+      }
   }
   for (size_t kind = 0; kind < kinds.size(); kind++)
-    std::printf("idft %-8s: worst RMS %.2f and worst peak %.2f of their limits over 53 lengths\n", kinds[kind].c_str(),
-                worst_rms[kind], worst_peak[kind]);
-  std::printf("idft: largest frame exponent %d, least normalization shift %d, largest butterfly output %.3f of 2^17\n",
-              worst_exp, least_shift, worst_butterfly / 131072.0);
+    std::printf("idft %-8s: worst RMS %.2f and worst peak %.2f of their limits over %d draws\n", kinds[kind].c_str(),
+                worst_rms[kind], worst_peak[kind], 53 * draws);
+  std::printf("idft: largest frame exponent %d, least normalization shift %d, largest butterfly output %.3f of 2^20\n",
+              worst_exp, least_shift, worst_butterfly / 1048576.0);
   check(range_errors == 0, "idft: %d values outside their widths", range_errors);
-  check(least_shift >= 8, "idft: normalization shift %d below 8", least_shift);
-  check(worst_butterfly <= 0.89 * 131072, "idft: butterfly output %d above 0.89 2^17", worst_butterfly);
+  check(least_shift >= 11, "idft: normalization shift %d below 11", least_shift);
+  check(worst_butterfly <= 0.89 * 1048576, "idft: butterfly output %d above 0.89 2^20", worst_butterfly);
 }
 
 void test_idft() {
@@ -1660,11 +1661,11 @@ void test_idft() {
     }
     check(product == points && order && stages == 4 - padding, "idft: M %d factors as %d %d %d %d", points, radix[0],
           radix[1], radix[2], radix[3]);
-    // The input has 16 bits, so h is at least 2 in the first stage and at least 0 after it.
+    // The input has 16 bits, so h is at least 5 in the first stage and at least 0 after it.
     int t = 0;
     while ((1 << (2 * t)) < points) t++;
-    check(gain - 2 <= 14 && 16 + t - (gain - 2) >= 8, "idft: M %d allows E up to %d, shift %d", points, gain - 2,
-          16 + t - (gain - 2));
+    check(gain - 5 <= 11 && 16 + t - (gain - 5) >= 11, "idft: M %d allows E up to %d, shift %d", points, gain - 5,
+          16 + t - (gain - 5));
     double norm = std::ldexp(1.0, 16 + t) / std::sqrt(double(points));
     check(tie_distance(norm) > 1e-6 && norm >= 65536 && norm < 131072, "idft: M %d normalization %.6f", points, norm);
   }
@@ -1679,12 +1680,12 @@ void test_idft() {
   int ties = 0;
   for (int k = 0; k < 1024; k++) {
     double angle = 2 * M_PI * k / 1024, fine = 2 * M_PI * k / 1048576;
-    if (k < 256) ties += tie_distance(65536 * std::cos(angle)) < 1e-6 || tie_distance(65536 * std::sin(angle)) < 1e-6;
-    ties += tie_distance(65536 * std::cos(fine)) < 1e-6 || tie_distance(65536 * std::sin(fine)) < 1e-6;
+    if (k < 256) ties += tie_distance(131072 * std::cos(angle)) < 1e-6 || tie_distance(131072 * std::sin(angle)) < 1e-6;
+    ties += tie_distance(131072 * std::cos(fine)) < 1e-6 || tie_distance(131072 * std::sin(fine)) < 1e-6;
   }
   for (int r = 1; r <= 10; r++)
     for (int e = 0; e < r; e++) {
-      double c = 65536 * std::cos(2 * M_PI * e / r), s = 65536 * std::sin(2 * M_PI * e / r);
+      double c = 131072 * std::cos(2 * M_PI * e / r), s = 131072 * std::sin(2 * M_PI * e / r);
       ties += (tie_distance(c) < 1e-6 && std::fabs(c - std::round(c)) > 1e-6) ||
               (tie_distance(s) < 1e-6 && std::fabs(s - std::round(s)) > 1e-6);
     }
@@ -1698,7 +1699,7 @@ void test_idft() {
     int32_t re, im;
     kt_model_idft_twiddle(phase, &re, &im);
     double angle = 2 * M_PI * (phase / 4294967296.0);
-    double error = std::max(std::fabs(re - 65536 * std::cos(angle)), std::fabs(im - 65536 * std::sin(angle)));
+    double error = std::max(std::fabs(re - 131072 * std::cos(angle)), std::fabs(im - 131072 * std::sin(angle)));
     twiddle_worst = std::max(twiddle_worst, error);
     twiddle_bad += error > 2;
   }
@@ -1715,8 +1716,9 @@ void test_idft() {
   idft_against_direct({"gauss", "low", "uniform", "qpsk", "impulse", "corner", "spike"});
 }
 
-// Full-scale corners that add up in phase at one output, which saturates far beyond 16 bits.
-void test_idft_saturation() { idft_against_direct({"tone"}); }
+// Full-scale corners that add up in phase at one output, which saturates far beyond 16 bits, at eight
+// bins and phases per length.
+void test_idft_saturation() { idft_against_direct({"tone"}, 8); }
 
 // PRECODER EXPORT
 // Eigenvalues of a Hermitian matrix by cyclic Jacobi rotations of its real symmetric form

@@ -3,7 +3,10 @@ import math
 
 RADICES = (10, 9, 8, 6, 5, 4, 3, 2)
 STAGES = 4
-MANT_W = 18
+MANT_W = 21
+STORE_W = 19
+FRAC = 17
+UNIT = 1 << FRAC
 PHASE_BITS = 32
 COARSE_BITS = 10
 FINE_BITS = 10
@@ -34,6 +37,10 @@ def rne(value, shift):
 def sat(value, width):
     limit = (1 << (width - 1)) - 1
     return max(-limit, min(limit, value))
+
+
+def fits(value, width):
+    return -(1 << (width - 1)) <= value < (1 << (width - 1))
 
 
 def round_half_up(value):
@@ -93,7 +100,7 @@ def stage_params(length):
 
 def coarse_quarter(index):
     angle = 2 * math.pi * index / (1 << COARSE_BITS)
-    return round_half_up(65536 * math.cos(angle)), round_half_up(65536 * math.sin(angle))
+    return round_half_up(UNIT * math.cos(angle)), round_half_up(UNIT * math.sin(angle))
 
 
 def coarse(index):
@@ -105,12 +112,12 @@ def coarse(index):
 
 def fine(index):
     angle = 2 * math.pi * index / (1 << (COARSE_BITS + FINE_BITS))
-    return round_half_up(65536 * math.cos(angle)), round_half_up(65536 * math.sin(angle))
+    return round_half_up(UNIT * math.cos(angle)), round_half_up(UNIT * math.sin(angle))
 
 
 def butterfly_constant(radix, exponent):
     angle = 2 * math.pi * exponent / radix
-    return round_half_up(65536 * math.cos(angle)), round_half_up(65536 * math.sin(angle))
+    return round_half_up(UNIT * math.cos(angle)), round_half_up(UNIT * math.sin(angle))
 
 
 def twiddle(phase):
@@ -118,7 +125,7 @@ def twiddle(phase):
              >> (PHASE_BITS - COARSE_BITS - FINE_BITS)) % (1 << (COARSE_BITS + FINE_BITS))
     c_re, c_im = coarse(index >> FINE_BITS)
     f_re, f_im = fine(index % (1 << FINE_BITS))
-    return rnd(c_re * f_re - c_im * f_im, 16), rnd(c_re * f_im + c_im * f_re, 16)
+    return rnd(c_re * f_re - c_im * f_im, FRAC), rnd(c_re * f_im + c_im * f_re, FRAC)
 
 
 def cmul_rnd(a, b, shift):
@@ -145,15 +152,19 @@ def stage(values, param, exponent):
                 re, im = values[base + span * p]
                 v = (re << shift, im << shift)
                 w = twiddle((n0 * p * param["phase_step"]) % (1 << PHASE_BITS))
-                z.append(cmul_rnd(v, w, 16))
+                z.append(cmul_rnd(v, w, FRAC))
             for q in range(radix):
                 acc_re, acc_im = 0, 0
                 for p in range(radix):
                     c = butterfly_constant(radix, (q * p) % radix)
                     acc_re += z[p][0] * c[0] - z[p][1] * c[1]
                     acc_im += z[p][0] * c[1] + z[p][1] * c[0]
-                x = (rne(acc_re, 16 + param["growth"]), rne(acc_im, 16 + param["growth"]))
-                assert all(-(1 << 17) <= part < (1 << 17) for part in x)
+                fine = FRAC + param["growth"]
+                x = (rne(acc_re, fine), rne(acc_im, fine))
+                if not all(fits(part, STORE_W) for part in x):
+                    coarse = MANT_W - STORE_W
+                    x = (rne(acc_re, fine + coarse) << coarse, rne(acc_im, fine + coarse) << coarse)
+                assert all(fits(part, MANT_W) for part in x)
                 out[m + span * n0 + param["out_stride"] * q] = x
     return out, exponent - shift + param["growth"]
 
