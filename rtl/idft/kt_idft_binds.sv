@@ -65,7 +65,7 @@ bind kt_idft_out kt_idft_out_chk #(
     .issue      (issue),
     .rd_bank    (rd_bank),
     .bank_full  (bank_full),
-    .push       (valid_4),
+    .push       (valid_5),
     .fifo_ready (fifo_ready),
     .credit_used(credit_used),
     .fifo_count (fifo_count)

@@ -142,21 +142,27 @@ module kt_idft_out
   logic                          valid_2;
   logic                          valid_3;
   logic                          valid_4;
+  logic                          valid_5;
   (* keep *) logic               read_bank_re;  // bank select of the real part
   (* keep *) logic               read_bank_im;
   side_t                         side_1;
   side_t                         side_2;
   side_t                         side_3;
-  (* keep *) logic [KtIdftNormW-1:0] norm_re_1;
-  (* keep *) logic [KtIdftNormW-1:0] norm_im_1;
+  side_t                         side_4;
+  logic [KtIdftNormW-1:0]        norm_1;
+  (* keep *) logic [KtIdftNormW-1:0] norm_re_2;
+  (* keep *) logic [KtIdftNormW-1:0] norm_im_2;
+  logic signed [KtIdftMantW-1:0] value_re_2;
+  logic signed [KtIdftMantW-1:0] value_im_2;
   logic [ShiftW-1:0]             shift_1;
   logic [ShiftW-1:0]             shift_2;
   logic [ShiftW-1:0]             shift_3;
-  product_t                      product_re_2;
-  product_t                      product_im_2;
-  product_t                      biased_re_3;
-  product_t                      biased_im_3;
-  result_t                       result_4;
+  logic [ShiftW-1:0]             shift_4;
+  product_t                      product_re_3;
+  product_t                      product_im_3;
+  product_t                      biased_re_4;
+  product_t                      biased_im_4;
+  result_t                       result_5;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -164,37 +170,47 @@ module kt_idft_out
       valid_2 <= 1'b0;
       valid_3 <= 1'b0;
       valid_4 <= 1'b0;
+      valid_5 <= 1'b0;
     end else begin
       valid_1 <= issue;
       valid_2 <= valid_1;
       valid_3 <= valid_2;
       valid_4 <= valid_3;
+      valid_5 <= valid_4;
     end
   end
 
-  // The real and imaginary products read their own kept copies of the bank
-  // select and the norm, so that neither register drives both multipliers.
+  // The bank output is registered before the products, because the row select
+  // of the RAM tiling, the word unpacking and the bank select left no time for
+  // the multiplier. The real and imaginary parts read their own kept copies of
+  // the bank select and the norm, so that neither register drives both.
   always_ff @(posedge clk) begin
     read_bank_re <= rd_bank;
     read_bank_im <= rd_bank;
     side_1 <= '{tag: bank_tag[rd_bank], rb_count: bank_rb[rd_bank], last: frame_end};
-    norm_re_1 <= bank_norm[rd_bank];
-    norm_im_1 <= bank_norm[rd_bank];
+    norm_1 <= bank_norm[rd_bank];
     shift_1 <= bank_shift[rd_bank];
 
-    product_re_2 <= bank_rdata[read_bank_re].re * $signed({1'b0, norm_re_1});
-    product_im_2 <= bank_rdata[read_bank_im].im * $signed({1'b0, norm_im_1});
+    value_re_2 <= bank_rdata[read_bank_re].re;
+    value_im_2 <= bank_rdata[read_bank_im].im;
+    norm_re_2 <= norm_1;
+    norm_im_2 <= norm_1;
     side_2 <= side_1;
     shift_2 <= shift_1;
 
-    biased_re_3 <= product_re_2 + (product_t'(1) <<< (shift_2 - 1'b1));
-    biased_im_3 <= product_im_2 + (product_t'(1) <<< (shift_2 - 1'b1));
+    product_re_3 <= value_re_2 * $signed({1'b0, norm_re_2});
+    product_im_3 <= value_im_2 * $signed({1'b0, norm_im_2});
     side_3 <= side_2;
     shift_3 <= shift_2;
 
-    result_4.re <= saturate(biased_re_3 >>> shift_3);
-    result_4.im <= saturate(biased_im_3 >>> shift_3);
-    result_4.side <= side_3;
+    biased_re_4 <= product_re_3 + (product_t'(1) <<< (shift_3 - 1'b1));
+    biased_im_4 <= product_im_3 + (product_t'(1) <<< (shift_3 - 1'b1));
+    side_4 <= side_3;
+    shift_4 <= shift_3;
+
+    result_5.re <= saturate(biased_re_4 >>> shift_4);
+    result_5.im <= saturate(biased_im_4 >>> shift_4);
+    result_5.side <= side_4;
   end
 
   // OUTPUT FIFO
@@ -208,9 +224,9 @@ module kt_idft_out
   ) u_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (valid_4),
+      .in_valid (valid_5),
       .in_ready (fifo_ready),
-      .in_data  (result_4),
+      .in_data  (result_5),
       .out_valid(out.valid),
       .out_ready(out.ready),
       .out_data (fifo_data),

@@ -21,6 +21,8 @@ package kt_idft_pkg;
   localparam int KtIdftPhaseW = 32;
   localparam int KtIdftCoarseW = 10;
   localparam int KtIdftFineW = 10;
+  localparam int KtIdftFineImW = 11;  // imaginary part of a fine factor
+  localparam int KtIdftFineDeficitW = 2;  // 2^17 less the real part of a fine factor
   localparam int KtIdftNormW = 17;
   localparam int KtIdftNormShiftW = 3;
 

@@ -26,6 +26,9 @@ module kt_idft_stage
   localparam int QuarterW = KtIdftCoarseW - 2;
   localparam int TwProductW = 2 * KtIdftTwW;
   localparam int ZProductW = KtIdftMantW + KtIdftTwW;
+  localparam int TwSmallW = KtIdftTwW + KtIdftFineDeficitW + 1;
+  localparam int TwCrossW = KtIdftTwW + KtIdftFineImW;
+  localparam logic signed [TwProductW-1:0] TwRound = TwProductW'(1) << (KtIdftTwFrac - 1);
   localparam int StoreTopW = KtIdftMantW - KtIdftStoreW + 1;
   localparam int RootLowW = 10;  // low root bits of the split lane multipliers
   localparam int RootHighW = KtIdftTwW - RootLowW;
@@ -66,10 +69,18 @@ module kt_idft_stage
   endfunction
 
   // Round half to even, for the butterfly outputs whose low bits are often all zero.
+  // The value is shifted first and then raised by one where the dropped bits
+  // call for it, so that the carry runs over the kept bits only.
   function automatic logic signed [KtIdftMantW-1:0] round_even(acc_t value, logic [5:0] shift);
-    acc_t sum;
-    sum = value + (acc_t'(1) <<< (shift - 6'd1)) - acc_t'(1) + acc_t'(value[shift]);
-    return KtIdftMantW'(sum >>> shift);
+    logic signed [KtIdftMantW-1:0] kept;
+    acc_t                          below;
+    logic                          half;
+    logic                          rest;
+    kept = KtIdftMantW'(value >>> shift);
+    below = value & ~({KtIdftAccW{1'b1}} << (shift - 6'd1));
+    half = value[shift-6'd1];
+    rest = below != '0;
+    return kept + KtIdftMantW'(half && (rest || kept[0]));
   endfunction
 
   // top bits of a value, which fits a buffer word at the fine scale when they all equal the sign
@@ -283,8 +294,12 @@ module kt_idft_stage
   kt_idft_tw_t                    quarter_2;
   kt_idft_tw_t                    fine_2;
   kt_idft_tw_t                    coarse_3;
-  kt_idft_tw_t                    fine_3;
-  logic signed [TwProductW-1:0]   tw_product_4 [4];
+  logic [KtIdftFineDeficitW-1:0]  fine_deficit_3;
+  (* keep *) logic signed [KtIdftFineImW-1:0] fine_im_re_3;  // copy for the real part
+  (* keep *) logic signed [KtIdftFineImW-1:0] fine_im_im_3;  // copy for the imaginary part
+  kt_idft_tw_t                    coarse_4;
+  logic signed [TwSmallW-1:0]     tw_small_4 [2];  // coarse factor times the deficit
+  logic signed [TwCrossW-1:0]     tw_cross_4 [2];  // coarse factor times the fine imaginary part
   kt_idft_tw_t                    twiddle_4;
   (* keep *) kt_idft_tw_t         twiddle_5;
   (* keep *) kt_idft_tw_t         twiddle_cross_5;  // copy for the cross products
@@ -302,21 +317,26 @@ module kt_idft_stage
       2'd2: coarse_3 <= '{re: -quarter_2.re, im: -quarter_2.im};
       default: coarse_3 <= '{re: quarter_2.im, im: -quarter_2.re};
     endcase
-    fine_3 <= fine_2;
+    fine_deficit_3 <= KtIdftFineDeficitW'((KtIdftTwW'(1) <<< KtIdftTwFrac) - fine_2.re);
+    fine_im_re_3 <= KtIdftFineImW'(fine_2.im);
+    fine_im_im_3 <= KtIdftFineImW'(fine_2.im);
 
-    tw_product_4[0] <= coarse_3.re * fine_3.re;
-    tw_product_4[1] <= coarse_3.im * fine_3.im;
-    tw_product_4[2] <= coarse_3.re * fine_3.im;
-    tw_product_4[3] <= coarse_3.im * fine_3.re;
+    // The real part of the fine factor is 2^17 less at most 2, and its imaginary
+    // part stays below 2^10, so C F needs no full multiplier.
+    coarse_4 <= coarse_3;
+    tw_small_4[0] <= coarse_3.re * $signed({1'b0, fine_deficit_3});
+    tw_small_4[1] <= coarse_3.im * $signed({1'b0, fine_deficit_3});
+    tw_cross_4[0] <= coarse_3.im * fine_im_re_3;
+    tw_cross_4[1] <= coarse_3.re * fine_im_im_3;
 
     twiddle_5 <= twiddle_4;
     twiddle_cross_5 <= twiddle_4;
   end
 
-  assign twiddle_4.re = KtIdftTwW'((tw_product_4[0] - tw_product_4[1]
-      + (TwProductW'(1) <<< (KtIdftTwFrac - 1))) >>> KtIdftTwFrac);
-  assign twiddle_4.im = KtIdftTwW'((tw_product_4[2] + tw_product_4[3]
-      + (TwProductW'(1) <<< (KtIdftTwFrac - 1))) >>> KtIdftTwFrac);
+  assign twiddle_4.re = KtIdftTwW'(((TwProductW'(coarse_4.re) <<< KtIdftTwFrac) + TwRound
+      - TwProductW'(tw_small_4[0]) - TwProductW'(tw_cross_4[0])) >>> KtIdftTwFrac);
+  assign twiddle_4.im = KtIdftTwW'(((TwProductW'(coarse_4.im) <<< KtIdftTwFrac) + TwRound
+      - TwProductW'(tw_small_4[1]) + TwProductW'(tw_cross_4[1])) >>> KtIdftTwFrac);
 
   // DATA ALIGNMENT
   kt_idft_cplx_t                  value_2;
@@ -498,7 +518,10 @@ module kt_idft_stage
   logic [KtIdftRadixW-1:0]        emit_left;
   logic [KtIdftRadixW-1:0]        emit_q;
   logic [KtIdftAddrW-1:0]         emit_addr;
-  logic [5:0]                     fine_shift;
+  (* keep *) logic [5:0]          fine_shift_re;  // rounding shifts, one copy per rounder
+  (* keep *) logic [5:0]          fine_shift_im;
+  (* keep *) logic [5:0]          coarse_shift_re;
+  (* keep *) logic [5:0]          coarse_shift_im;
   logic                           round_valid;
   kt_idft_token_t                 round_token;  // value at the coarse scale
   kt_idft_cplx_t                  round_fine;
@@ -508,7 +531,6 @@ module kt_idft_stage
   logic                           fifo_ready;
 
   assign load = valid[9] && side[9].close;
-  assign fine_shift = 6'(KtIdftTwFrac) + 6'(hold_growth);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -533,12 +555,10 @@ module kt_idft_stage
   // both of its parts fit a buffer word.
   always_ff @(posedge clk) begin
     if (emit_left != '0) begin
-      round_fine.re <= round_even(hold_re[emit_q], fine_shift);
-      round_fine.im <= round_even(hold_im[emit_q], fine_shift);
-      round_token.value.re <= round_even(hold_re[emit_q], fine_shift + 6'(KtIdftCoarseShift))
-          <<< KtIdftCoarseShift;
-      round_token.value.im <= round_even(hold_im[emit_q], fine_shift + 6'(KtIdftCoarseShift))
-          <<< KtIdftCoarseShift;
+      round_fine.re <= round_even(hold_re[emit_q], fine_shift_re);
+      round_fine.im <= round_even(hold_im[emit_q], fine_shift_im);
+      round_token.value.re <= round_even(hold_re[emit_q], coarse_shift_re) <<< KtIdftCoarseShift;
+      round_token.value.im <= round_even(hold_im[emit_q], coarse_shift_im) <<< KtIdftCoarseShift;
       round_token.addr <= emit_addr;
       round_token.index <= hold_index;
       round_token.exponent <= hold_exponent;
@@ -554,6 +574,10 @@ module kt_idft_stage
     end
     if (load) begin
       hold_growth <= side[9].growth;
+      fine_shift_re <= 6'(KtIdftTwFrac) + 6'(side[9].growth);
+      fine_shift_im <= 6'(KtIdftTwFrac) + 6'(side[9].growth);
+      coarse_shift_re <= 6'(KtIdftTwFrac + KtIdftCoarseShift) + 6'(side[9].growth);
+      coarse_shift_im <= 6'(KtIdftTwFrac + KtIdftCoarseShift) + 6'(side[9].growth);
       hold_stride <= side[9].out_stride;
       hold_index <= side[9].index;
       hold_exponent <= side[9].exponent;
