@@ -30,7 +30,7 @@ module kt_idft_stage
   localparam int TwCrossW = KtIdftTwW + KtIdftFineImW;
   localparam logic signed [TwProductW-1:0] TwRound = TwProductW'(1) << (KtIdftTwFrac - 1);
   localparam int StoreTopW = KtIdftMantW - KtIdftStoreW + 1;
-  localparam int RootLowW = 10;  // low root bits of the split lane multipliers
+  localparam int RootLowW = 11;  // low root bits of the split lane multipliers
   localparam int RootHighW = KtIdftTwW - RootLowW;
   localparam int PartialHighW = KtIdftZW + RootHighW;
   localparam int PartialLowW = KtIdftZW + RootLowW + 1;
@@ -419,7 +419,7 @@ module kt_idft_stage
       end
     end
 
-    // Each product is split at bit 10 of the root and the partial products are
+    // Each product is split at bit 11 of the root and the partial products are
     // summed in the next adder stage, because the whole product had no slack
     // in one cycle. Every lane keeps its own copy of z, and the products of
     // z_re and of z_im read separate copies of the root, so that no operand
