@@ -30,13 +30,24 @@ module kt_idft_stage
   localparam int TwCrossW = KtIdftTwW + KtIdftFineImW;
   localparam logic signed [TwProductW-1:0] TwRound = TwProductW'(1) << (KtIdftTwFrac - 1);
   localparam int StoreTopW = KtIdftMantW - KtIdftStoreW + 1;
-  localparam int RootLowW = 11;  // low root bits of the split lane multipliers
+  localparam int RootLowW = 11;  // signed low part of a root in the lane products
   localparam int RootHighW = KtIdftTwW - RootLowW;
   localparam int PartialHighW = KtIdftZW + RootHighW;
-  localparam int PartialLowW = KtIdftZW + RootLowW + 1;
+  localparam int PartialLowW = KtIdftZW + RootLowW - 1;  // |z| stays below 1.5 2^20
   localparam int TokenW = $bits(kt_idft_token_t);
 
   typedef logic signed [KtIdftZW-1:0] z_t;
+
+  // A root component c is kept as high 2^11 + low with low in [-2^10, 2^10).
+  typedef struct packed {
+    logic signed [RootHighW-1:0] high;
+    logic signed [RootLowW-1:0]  low;
+  } root_part_t;
+
+  typedef struct packed {
+    root_part_t re;
+    root_part_t im;
+  } root_split_t;
   typedef logic signed [KtIdftAccW-1:0] acc_t;
 
   // Per-token information that travels beside the data.
@@ -86,6 +97,13 @@ module kt_idft_stage
   // top bits of a value, which fits a buffer word at the fine scale when they all equal the sign
   function automatic logic fits_store(logic [StoreTopW-1:0] top);
     return (top == '0) || (top == '1);
+  endfunction
+
+  function automatic root_part_t split_root(logic signed [KtIdftTwW-1:0] value);
+    root_part_t part;
+    part.low = value[RootLowW-1:0];
+    part.high = RootHighW'(value >>> RootLowW) + RootHighW'(value[RootLowW-1]);
+    return part;
   endfunction
 
   // WRITE SIDE
@@ -427,29 +445,31 @@ module kt_idft_stage
     // The copies are marked keep, because synthesis otherwise joins equal
     // registers into one of high fanout.
     kt_idft_tw_t root;
+    root_split_t root_split;
     (* keep *) z_t lane_z_re_7;
     (* keep *) z_t lane_z_im_7;
-    (* keep *) kt_idft_tw_t root_by_re_7;  // root read by the products of z_re
-    (* keep *) kt_idft_tw_t root_by_im_7;  // root read by the products of z_im
+    (* keep *) root_split_t root_by_re_7;  // root read by the products of z_re
+    (* keep *) root_split_t root_by_im_7;  // root read by the products of z_im
 
     assign root = (q < side[6].radix) ? kt_idft_root(side[6].radix, exp_next) : '0;
+    assign root_split = '{re: split_root(root.re), im: split_root(root.im)};
 
     always_ff @(posedge clk) begin
       lane_z_re_7 <= z_re;
       lane_z_im_7 <= z_im;
-      root_by_re_7 <= root;
-      root_by_im_7 <= root;
+      root_by_re_7 <= root_split;
+      root_by_im_7 <= root_split;
     end
 
     always_ff @(posedge clk) begin
-      lane_high_8[0] <= lane_z_re_7 * $signed(root_by_re_7.re[KtIdftTwW-1:RootLowW]);
-      lane_high_8[1] <= lane_z_im_7 * $signed(root_by_im_7.im[KtIdftTwW-1:RootLowW]);
-      lane_high_8[2] <= lane_z_re_7 * $signed(root_by_re_7.im[KtIdftTwW-1:RootLowW]);
-      lane_high_8[3] <= lane_z_im_7 * $signed(root_by_im_7.re[KtIdftTwW-1:RootLowW]);
-      lane_low_8[0] <= lane_z_re_7 * $signed({1'b0, root_by_re_7.re[RootLowW-1:0]});
-      lane_low_8[1] <= lane_z_im_7 * $signed({1'b0, root_by_im_7.im[RootLowW-1:0]});
-      lane_low_8[2] <= lane_z_re_7 * $signed({1'b0, root_by_re_7.im[RootLowW-1:0]});
-      lane_low_8[3] <= lane_z_im_7 * $signed({1'b0, root_by_im_7.re[RootLowW-1:0]});
+      lane_high_8[0] <= lane_z_re_7 * root_by_re_7.re.high;
+      lane_high_8[1] <= lane_z_im_7 * root_by_im_7.im.high;
+      lane_high_8[2] <= lane_z_re_7 * root_by_re_7.im.high;
+      lane_high_8[3] <= lane_z_im_7 * root_by_im_7.re.high;
+      lane_low_8[0] <= lane_z_re_7 * root_by_re_7.re.low;
+      lane_low_8[1] <= lane_z_im_7 * root_by_im_7.im.low;
+      lane_low_8[2] <= lane_z_re_7 * root_by_re_7.im.low;
+      lane_low_8[3] <= lane_z_im_7 * root_by_im_7.re.low;
     end
 
     acc_t term_re_9;
