@@ -302,47 +302,52 @@ Factorization
 
 M is split into four radices r_0 to r_3 by taking, again and again, the largest of 10, 9, 8, 6, 5, 4, 3 and 2 that divides what is left, and padding with radix 1 up to four stages. Every supported length needs at most four (3,240 gives 10, 9, 9, 4 and 3,072 gives 8, 8, 8, 6). With ``L_s = r_0 ... r_(s-1)`` (L_0 = 1) and ``S_s = M / (L_s r_s)``, stage s is a decimation-in-time step of the Stockham kind, so the output comes out in natural order without a digit reversal.
 
-Each stage reads a buffer B_s of M complex values with 18-bit I and Q and has a frame exponent E_s. B_0 holds the input points unchanged and E_0 = 0.
+Each stage reads a buffer B_s of M complex values with 21-bit I and Q and has a frame exponent E_s. B_0 holds the input points unchanged and E_0 = 0.
 
 Stage
 ~~~~~
 
-1. Headroom. ``m = OR of fold(v)`` over every I and Q value of B_s, and ``h = 0`` if m = 0, else ``17 - nbits(m)``.
+1. Headroom. ``m = OR of fold(v)`` over every I and Q value of B_s, and ``h = 0`` if m = 0, else ``20 - nbits(m)``.
 2. For each twiddle row n0 from 0 to L_s - 1, each butterfly j from 0 to S_s - 1 and each input p from 0 to r - 1 (r = r_s):
 
    - ``a_p = B_s[j + S_s p + r S_s n0] 2^h``
-   - ``z_p = rnd(a_p tw(phi_p), 16)`` with the phase ``phi_p = (n0 p G_s) mod 2^32`` and ``G_s = round(2^32 / (L_s r))``
+   - ``z_p = rnd(a_p tw(phi_p), 17)`` with the phase ``phi_p = (n0 p G_s) mod 2^32`` and ``G_s = round(2^32 / (L_s r))``
 
-3. For each output q from 0 to r - 1:
+3. For each output q from 0 to r - 1, with ``Z_q = sum over p of z_p c(r, q p mod r)``:
 
-   ``X_q = rne(sum over p of z_p c(r, q p mod r), 16 + g_r)``, written to ``B_(s+1)[j + S_s n0 + (M / r) q]``
+   - ``X_q = rne(Z_q, 17 + g_r)`` when I and Q of this value both lie in ``[-2^18, 2^18)``,
+   - otherwise ``X_q = 4 rne(Z_q, 19 + g_r)`` for I and Q,
+
+   written to ``B_(s+1)[j + S_s n0 + (M / r) q]``.
 
 4. ``E_(s+1) = E_s - h + g_r``.
 
-Here ``round(v)`` is ``floor(v + 0.5)`` of a real value, ``c(r, e) = (round(2^16 cos(2 pi e / r)), round(2^16 sin(2 pi e / r)))`` is a butterfly root in Q1.16, and g_r is the smallest integer with ``r sqrt(2) <= 2^(g_r)``, so g is 2 for radix 2, 3 for radices 3 to 5 and 4 for radices 6 to 10. A padding stage (radix 1) has g = 0 and writes its shifted input unchanged.
+Here ``round(v)`` is ``floor(v + 0.5)`` of a real value, ``c(r, e) = (round(2^17 cos(2 pi e / r)), round(2^17 sin(2 pi e / r)))`` is a butterfly root in Q1.17, and g_r is the smallest integer with ``r sqrt(2) <= 2^(g_r)``, so g is 2 for radix 2, 3 for radices 3 to 5 and 4 for radices 6 to 10. A padding stage (radix 1) has g = 0 and writes its shifted input unchanged.
 
-``rne(x, s) = floor((x + 2^(s-1) - 1 + b) / 2^s)``, with b bit s of x, rounds half to even. It is used for the butterfly outputs only, because sums over the roots 1, -1, j and -j have 16 zero low bits, and rounding half up would then bias the DC output by several LSB at M = 3,240.
+``rne(x, s) = floor((x + 2^(s-1) - 1 + b) / 2^s)``, with b bit s of x, rounds half to even. It is used for the butterfly outputs only, because sums over the roots 1, -1, j and -j have 17 zero low bits, and rounding half up would then bias the DC output by several LSB at M = 3,240.
 
-With these shifts no value can overflow: ``|a_p| <= 2^17``, z fits 19 bits, every sum fits 40 bits and ``|X_q| <= 0.89 * 2^17`` at radices 2 to 10 (a padding stage writes ``a_p``), so B never saturates. The frame exponent stays within -68 to 14.
+Step 3 keeps every value of B within 19 bits or at a multiple of 4, so a buffer word of 39 bits holds it exactly. Only values with I or Q of at least 2^18 in magnitude, a quarter of the 21-bit range, take the coarse step, and every other value is rounded to 2^-20 of the range. A frame with one large peak, such as an output that saturates far beyond 16 bits, therefore does not coarsen the rounding of the rest. The rule also holds for the value ``a_p`` that a padding stage writes, which it leaves unchanged.
+
+With these shifts no value can overflow: ``|a_p| <= 2^20``, z fits 22 bits, every sum fits 42 bits and ``|X_q| <= 0.89 * 2^20`` at radices 2 to 10, so B never saturates. The frame exponent stays within -76 to 11.
 
 Twiddle
 ~~~~~~~
 
 ``tw(phi)`` is formed from a 20-bit index ``i = floor((phi + 2^11) / 2^12) mod 2^20``:
 
-- ``Q[k] = (round(2^16 cos(2 pi k / 1024)), round(2^16 sin(2 pi k / 1024)))`` for k from 0 to 255.
+- ``Q[k] = (round(2^17 cos(2 pi k / 1024)), round(2^17 sin(2 pi k / 1024)))`` for k from 0 to 255.
 - The coarse factor C is ``Q[floor(i / 2^10) mod 256]`` turned by ``floor(i / 2^18)`` quarter turns, where one quarter turn maps (a, b) to (-b, a).
-- The fine factor is ``F = (round(2^16 cos(2 pi f / 2^20)), round(2^16 sin(2 pi f / 2^20)))`` with ``f = i mod 2^10``.
-- ``tw(phi) = rnd(C F, 16)``, a Q1.16 value within 2 LSB of ``2^16 exp(j 2 pi phi / 2^32)``.
+- The fine factor is ``F = (round(2^17 cos(2 pi f / 2^20)), round(2^17 sin(2 pi f / 2^20)))`` with ``f = i mod 2^10``.
+- ``tw(phi) = rnd(C F, 17)``, a Q1.17 value within 2 LSB of ``2^17 exp(j 2 pi phi / 2^32)``.
 
 Normalization
 ~~~~~~~~~~~~~
 
 After the fourth stage, with V = B_4 and E = E_4, t is the smallest integer with ``4^t >= M`` and ``N = round(2^(16+t) / sqrt(M))``, which lies in [2^16, 2^17). The output is
 
-``y_n = sat(rnd(V_n N, min(16 + t - E, 35)), 16)`` for I and Q.
+``y_n = sat(rnd(V_n N, min(16 + t - E, 38)), 16)`` for I and Q.
 
-The shift is at least 8 for every input, and products stay below 2^34, so a shift capped at 35 gives the same result as the full one.
+The shift is at least 11 for every input, and products stay below 2^37, so a shift capped at 38 gives the same result as the full one.
 
 Error bound
 ~~~~~~~~~~~
@@ -352,7 +357,9 @@ Against the exact unitary IDFT y (floating point, clamped to +-32767), every tra
 - RMS of e at most ``0.45 + 1.5e-4 sigma``
 - largest |e| at most ``2.5 + 6e-4 sigma``
 
-where sigma is the RMS of the exact output over its I and Q values. At unit energy (sigma = 2,896) this is 0.88 LSB RMS and 4.2 LSB peak. The fixed part covers the final rounding (0.29 LSB RMS). The part in sigma covers the four 18-bit buffers, whose rounding noise follows each frame's peak.
+where sigma is the RMS of the exact output over its I and Q values. At unit energy (sigma = 2,896) this is 0.88 LSB RMS and 4.2 LSB peak. The fixed part covers the final rounding (0.29 LSB RMS). The part in sigma covers the rounding of the four stages and the error of the roots and twiddles.
+
+Inputs whose output saturates are held to the same bound. There the outputs that share the last butterflies with the peak carry the relative error of the roots, the twiddles and the coarse buffer values times the peak, which can reach 1.27 x 32,767 sqrt(M) and so grows faster than sigma. This term is what leaves the least margin on such inputs.
 
 DFT-s-OFDM transform pass
 -------------------------
