@@ -2177,7 +2177,7 @@ void test_precoder() {
 
 }  // namespace
 
-// The saturating IDFT inputs run on their own, so that their known failure does not hide the rest.
+// The saturating IDFT inputs run on their own, so that the two runs can go side by side.
 int main(int argc, char **argv) {
   if (argc > 1 && std::strcmp(argv[1], "idft-saturation") == 0) {
     test_idft_saturation();
