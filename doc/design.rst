@@ -336,13 +336,15 @@ The source must keep ``rb_count`` and ``tag`` stable over a transform, use only 
 The unit is a chain of an input register, four stages and an output buffer:
 
 - The input register numbers the points and looks up the length-table index of N_RB.
-- Each stage writes arriving points into one bank of a ping-pong pair (3,240 words of 36 bits each) at the address that travels with the point. Once a bank holds a whole transform, the stage reads it in butterfly order, applies the block-floating-point shift and the twiddle, and runs a serial r-point DFT. Each lane keeps the sum for one output, and the r results then leave one per cycle with their address in the next buffer. A stage has as many lanes as its largest radix, ten in the first three stages and six in the last.
-- The twiddle comes from a phase accumulator, a coarse quarter-wave table and a fine table, and one complex product.
+- Each stage writes arriving points into one bank of a ping-pong pair (3,240 words of 39 bits each) at the address that travels with the point. Once a bank holds a whole transform, the stage reads it in butterfly order, applies the block-floating-point shift and the twiddle, and runs a serial r-point DFT. Each lane keeps the sum for one output, and the r results then leave one per cycle with their address in the next buffer. A stage has as many lanes as its largest radix, ten in the first three stages and six in the last.
+- The twiddle comes from a phase accumulator, a coarse quarter-wave table and a fine table, and one complex product. The real part of every fine factor is 2^17 less at most 2 and its imaginary part is below 2^10, so that product takes a shift, a small subtraction and two 19 x 11 multipliers. ``rtl/idft/gen_idft_tables.py`` checks both limits when it writes the table.
 - The output buffer reads each transform in natural order and applies the normalization, rounding and saturation.
 
-Every read reserves an entry in the stage's output FIFO (32 entries, and 8 in the output buffer), so backpressure never drops a point. A bank is read in the cycle after its last write and written again in the cycle after its last read. Transforms of one length therefore stream at one point per cycle without gaps.
+Points travel between stages with 21-bit I and Q. A buffer word holds 19-bit I and Q and one bit for the scale. The stage rounds each butterfly result at both scales of ``doc/arithmetic.rst`` in one pipeline step and keeps the fine one in the next step when both of its parts fit 19 bits. The bank wrapper ``kt_idft_banks`` packs a value whose I or Q does not fit 19 bits as I and Q shifted down by 2 with the bit set, and unpacks it on the read side, so the packing itself loses nothing. The checkers assert that every value written to a bank fits 19 bits or is a multiple of 4.
 
-Each lane product is split at bit 10 of the root, and the partial products are summed in the next pipeline step. To keep fanout low, each lane keeps its own copy of the twiddled input, and the products of its real and imaginary parts read separate copies of the root, so every root bit feeds one product. The twiddle product likewise reads two copies of the point and of the twiddle, and the normalization products of the output buffer read two copies of the bank select and of the norm. These copies carry the ``keep`` attribute, because synthesis merges equal registers otherwise. A lane accumulator is cleared by the input that closes a butterfly and by reset, so the first input of the next butterfly needs no select in front of the adder, and the checker asserts that every butterfly starts from zero.
+Every read reserves an entry in the stage's output FIFO (32 entries, and 8 in the output buffer), so backpressure never drops a point. The output buffer registers the bank output before the normalization products, because the row select of the RAM tiling, the word unpacking and the bank select together left no time for the multiplier. A bank is read in the cycle after its last write and written again in the cycle after its last read. Transforms of one length therefore stream at one point per cycle without gaps.
+
+Each root component of a lane is split into high 2^11 + low, with the low part signed in [-2^10, 2^10), and the two partial products are summed in the next pipeline step. To keep fanout low, each lane keeps its own copy of the twiddled input, and the products of its real and imaginary parts read separate copies of the root, so every root bit feeds one product. The twiddle product likewise reads two copies of the point and of the twiddle, and the normalization products of the output buffer read two copies of the bank select and of the norm. These copies carry the ``keep`` attribute, because synthesis merges equal registers otherwise. A lane accumulator is cleared by the input that closes a butterfly and by reset, so the first input of the next butterfly needs no select in front of the adder, and the checker asserts that every butterfly starts from zero.
 
 A length change costs stalls only when the next transform is shorter. The shorter transform then waits at each stage until the longer one has been read out of the bank it needs. When a stage's radix drops between two transforms, its reader also waits up to r_old - r_new cycles before it starts the new transform, so that the serial butterfly does not overwrite results that have not left yet.
 
@@ -358,12 +360,12 @@ A length change costs stalls only when the next transform is shorter. The shorte
      - one point per cycle
      - ``make test-idft``
    * - Latency from first input to first output, 3,240 points
-     - 16,282 cycles
+     - 16,287 cycles
      -
      - ``make test-idft``
    * - Stall cycles of seven length changes (3,240 to 12 and back, among others)
-     - 9,621 in all
-     - each change at most the pipeline fill (16,282)
+     - 9,622 in all
+     - each change at most the pipeline fill (16,287)
      - ``make test-idft``
    * - Outputs against the bit-true model, 97 transforms (53 lengths, random mix, stalls, reset)
      - no mismatch
@@ -374,7 +376,7 @@ A length change costs stalls only when the next transform is shorter. The shorte
      - bit-exact
      - ``make test-idft``
    * - Error against ``numpy.fft``, 96 transforms
-     - largest 0.62 of the RMS limit and 0.72 of the peak limit
+     - largest 0.53 of the RMS limit and 0.18 of the peak limit
      - the bound in ``doc/arithmetic.rst``
      - ``make test-idft``
 
@@ -388,7 +390,7 @@ Synthesis of the unit on its own at the slow ASAP7 corner (``make synth TOP=kt_i
      - Target
      - Make target
    * - Worst setup slack before placement
-     - +106.9 ps, from a twiddle register through the twiddle product
+     - +27.4 ps, from a twiddle register through the twiddle product
      - 0 ps or more at 3,125 ps
      - ``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``
    * - Total negative slack before placement
@@ -396,11 +398,11 @@ Synthesis of the unit on its own at the slow ASAP7 corner (``make synth TOP=kt_i
      - 0 ps
      - ``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``
    * - Synthesis estimate with wires, clock tree and port buffers
-     - clock met with 144 ps to spare
+     - clock met with 9 ps to spare
      -
      - ``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``
    * - Cells, registers and area
-     - 216,250 cells, 35,662 registers, 98,271 um2
+     - 255,717 cells, 39,259 registers, 103,391 um2
      -
      - ``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``
    * - Synthesized netlist against the RTL, from a two-cycle reset, RAM macros compared at their pins

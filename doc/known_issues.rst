@@ -6,7 +6,6 @@ Every open item of the block stands here, one line and a reason each. Tests list
 Failing tests
 -------------
 
-- Test ``model_idft_saturation`` fails: the IDFT misses the error bound of ``doc/arithmetic.rst`` on full-scale inputs whose corners add up in phase at one output. That output saturates at about 1.27 x 32,767 sqrt(M), every buffer then rounds at a step set by this peak, and the error of the other outputs reaches up to 2.2 times the RMS limit and 2.5 times the peak limit at 23 of the 53 lengths. The design gives the same outputs as the C++ model on such inputs (``make test-idft``), so the bound as written does not hold for every input, and the specification has yet to restrict it or change the stages.
 - Test ``top_promotion_rate`` fails: a 24-RB job at 64 antennas and 8 layers with every step promoted takes 12,762 cycles against 12,284 in exact mode (3.9% more), and the test allows 1% more. A promoted subcarrier needs 34 window words at 8 layers (14 for the feed, 10 each for the step and the Cholesky request) against 24 in exact mode, and the step engine adds about 90 cycles ahead of every promoted Cholesky request. On the full carrier full promotion costs 0.4% (``make perf``: 122,053 cycles against 121,525 in exact mode), so the loss is at the start and end of a short job.
 
 Missing features
@@ -20,6 +19,7 @@ Targets not met or not measured
 - A 270-RB adaptive job at 64 antennas and 8 layers takes 175,433 cycles with one DFT-s-OFDM layer and 214,749 with two (``make perf``, design figures), against 119,969 per CP-OFDM slot of 273 RBs. The second layer adds 39,316 cycles, about one point per cycle, but the first adds about 56,000. The other 17,000 are close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles), which is a reading of the figures and has not been measured.
 - Adaptive mode with every step promoted is to run no slower than exact mode. It takes 0.4% longer on the full carrier (``make perf``) and 3.9% longer on 24 RBs (``top_promotion_rate``, listed above).
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 3 ps to spare (``make synth``), which is less than the spread of the estimate between runs. Six units miss the clock on the unbuffered netlist. The section below gives the figures per unit.
+- The transform pass synthesized alone misses the clock on its netlist before placement by 286.9 ps, in the scratch reader, while the synthesis estimate meets it (details below).
 - Layout (``make pnr``) has not been run on any unit, and hold is not timed at synthesis. Equivalence of routed netlists and the synthesized-netlist simulation from X are therefore not run either.
 
 Coverage and mutants
@@ -146,24 +146,24 @@ Weaknesses
 - ``top_irq_race`` finds the edge that sets ``DONE`` from the first cycle in which ``irq`` is high, because the specification has ``irq`` follow ``IRQ_STATUS``. A registered ``irq`` would shift the test's W1C write by one edge.
 - ``top_rlast`` turns off the RLAST assertion of the read-port checkers for its whole run, because the memory model breaks RLAST on purpose. The count of planted faults that reached the port is checked instead.
 - The top-level testbench matches write bursts to jobs at the address handshake, so write data that arrives before its address is not attributed, and "status after all write responses" is checked at the status address only.
-- The IDFT keeps a ping-pong pair of 3,240 x 36-bit banks in each of its four stages and in its output buffer, 1.17 Mbit in all against the 210 kbit of the architecture, because every stage reads a whole transform in its own order. A smaller unit would run the stages one after another, in place, on one frame buffer while the other buffer drains the previous transform and fills with the next one. Nothing of this is built. It would take:
+- The IDFT keeps a ping-pong pair of 3,240 x 39-bit banks in each of its four stages and in its output buffer, 1.26 Mbit in all against the 210 kbit of the architecture, because every stage reads a whole transform in its own order. A smaller unit would run the stages one after another, in place, on one frame buffer while the other buffer drains the previous transform and fills with the next one. Nothing of this is built. It would take:
 
-  - Two buffers of 3,240 x 36 bits, 233 kbit. The architecture's 210 kbit assumes 16-bit I and Q, which the 18-bit mantissas of ``doc/arithmetic.rst`` do not allow.
+  - Two buffers of 3,240 x 39 bits, 253 kbit. The architecture's 210 kbit assumes 16-bit I and Q, which the 39-bit buffer words of ``doc/arithmetic.rst`` do not allow.
   - Four points per cycle in each pass, because the up to four passes of a transform must end within the 3,240 cycles of one fill. Each buffer then needs banks that serve four reads and four writes per cycle, for example eight single-port banks with an address map free of conflicts for every radix from 2 to 10, and the engine needs four serial butterflies and four twiddle generators (about today's multipliers).
-  - A fill that writes each input point at the address that the drain has just read. The drain reads in output order, so the buffer order is permuted anew for every transform, and a change of length must restart that chain of permutations without a gap. A third buffer (350 kbit in all) avoids the chain, because fill and drain then use separate buffers.
+  - A fill that writes each input point at the address that the drain has just read. The drain reads in output order, so the buffer order is permuted anew for every transform, and a change of length must restart that chain of permutations without a gap. A third buffer (379 kbit in all) avoids the chain, because fill and drain then use separate buffers.
   - Block-floating-point headroom gathered per pass instead of per stage buffer, and checkers rewritten for one shared engine.
-- The IDFT has 178 multipliers of up to 19 x 18 bits, 48 in each of the first three stages and 32 in the last. A stage has as many butterfly lanes as its largest radix (10, 10, 10 and 6), and a transform whose radix at that stage is smaller leaves the other lanes idle.
-- The IDFT is in ``kt_mud.f`` inside the transform pass, and ``make elab`` passes with it. The full-design ``make synth`` has not been run with it. ``make lint`` also lints it on its own (``lint-idft``). Synthesized alone (``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``), its netlist before placement meets the 3,125 ps clock with 106.9 ps worst slack, and the synthesis estimate with wires, clock tree and buffers meets it with 144 ps. Hold has not been timed and the unit has not been laid out. The equivalence check of its synthesized netlist starts from reset, lets the RTL power up in any state and compares the RAM macros at their pins only.
+- The IDFT has 178 multipliers, the largest of 21 x 19 bits, 48 in each of the first three stages and 32 in the last. A stage has as many butterfly lanes as its largest radix (10, 10, 10 and 6), and a transform whose radix at that stage is smaller leaves the other lanes idle.
+- The IDFT is in ``kt_mud.f`` inside the transform pass, and ``make elab`` passes with it. The full-design ``make synth`` has not been run with it. ``make lint`` also lints it on its own (``lint-idft``). Synthesized alone (``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``), its netlist before placement meets the 3,125 ps clock with 27.4 ps worst slack, and the synthesis estimate with wires, clock tree and buffers meets it with 9 ps. Hold has not been timed and the unit has not been laid out. The equivalence check of its synthesized netlist starts from reset, lets the RTL power up in any state and compares the RAM macros at their pins only.
 - The IDFT's timing rests on register copies that carry the ``keep`` attribute. A flow that ignores the attribute merges the copies into registers of high fanout, and the unit then misses the clock again. The copies cost about 3,100 registers and 2% of the unit's area.
-- The IDFT's slack is small against the spread of synthesis results, because the synthesis tool trades spare time for area across the whole unit. Widening the butterfly hold registers alone moved the worst slack of a path in the output buffer, which that change does not touch, from 143.0 to 96.5 ps (``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``).
-- Synthesis of the IDFT reports two nets that drive many register inputs, one of them 342 inputs of the lane root registers, and leaves their buffers to layout.
+- The IDFT's slack is small against the spread of synthesis results, because the synthesis tool trades spare time for area across the whole unit. Widening the butterfly hold registers alone moved the worst slack of a path in the output buffer, which that change does not touch, from 143.0 to 96.5 ps (``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``). Since the values between stages grew to 21 bits, the estimate leaves 9 ps, and the worst netlist slack of the last stage moved between -36.5 and +96.1 ps with changes of the lane product split alone.
+- Synthesis of the IDFT reports six nets that drive many register inputs, the largest 370 of them, and leaves their buffers to layout.
 - The IDFT relies on its source for a supported N_RB, a stable length over the transform and ``last`` on the M-th point. Only the checker's assertions catch a broken contract, and the unit does not recover from one. The transform pass keeps the contract also when a job is aborted, by finishing the row in progress with whatever its buffer holds.
-- The transform pass ``kt_dfts_pass`` synthesized alone with its IDFT (``make synth TOP=kt_dfts_pass RTL_F=rtl/idft/kt_dfts_unit.f``) meets 3,125 ps with 153.9 ps of worst slack in the netlist, in the IDFT, and with 5 ps by the synthesis estimate with wires, clock tree and buffers. Outside the IDFT the worst slack is 258.4 ps, in its copy of the SME's gain unit. Hold has not been timed and the unit has not been laid out.
+- The transform pass ``kt_dfts_pass`` synthesized alone with its IDFT (``make synth TOP=kt_dfts_pass RTL_F=rtl/idft/kt_dfts_unit.f``) meets 3,125 ps by the synthesis estimate with wires, clock tree and buffers, with 83 ps to spare, but its netlist before placement misses it by 286.9 ps (total negative slack 4,629 ps). The worst paths are in the scratch reader ``kt_dfts_read``, whose RTL the IDFT changes leave alone, and start at a select register that drives 29 loads through one small inverter. A run before those changes met the clock with 153.9 ps. The IDFT inside it has -21.4 ps and the gain unit +226.3 ps. Hold has not been timed and the unit has not been laid out.
 - The transform pass costs one idle cycle per row, so a job with N = 1 streams 0.86 points per cycle into the IDFT (``make test-dfts_pass``). Rows are not aligned to the 128-byte beat, and a beat that holds the end of one row and the start of the next is read twice.
 - The transform pass keeps one set of sums and one erase map, and relies on the scheduler hold to keep every other job off the SME link until its pass is done. The checker asserts this (``a_collector_alone``), and the pass would restart its sums for a new job that broke it.
 - The unit test of the transform pass drives every symbol-0 beat of the allocation but only one in 16 of the other beats, which carry nothing but erase flags. It checks the IDFT outputs only as far as they reach the beats unchanged, because ``make test-idft`` holds the IDFT itself.
-- The IDFT error bound is held against ``numpy.fft`` on 96 transforms of one seed (``make test-idft``) and against a direct double-precision transform on seven kinds of input at every length (``make test-model_selftest``). The IDFT has no formal proof.
-- The inputs that ``idft_cases.py`` draws cannot tell a padding stage with g = 0 from one with g = 1, because the two differ only when the stage before leaves no headroom. Of the concentrated and saturating transforms that the C++ model adds to ``make test-idft``, one (M = 900) tells them apart.
+- The IDFT error bound is held against ``numpy.fft`` on 96 transforms of one seed (``make test-idft``), against a direct double-precision transform on seven kinds of input at every length (``make test-model_selftest``) and on 424 saturating transforms (``make test-model_idft_saturation``). The IDFT has no formal proof.
+- The IDFT error bound is not derived for inputs whose output saturates far beyond 16 bits, and there it holds with little margin. Full-scale corners that add up in phase at one output (eight bins and phases at each length) reach 0.29 of the RMS limit and 0.86 of the peak limit (``make test-model_idft_saturation``). The outputs that share the last butterflies with the saturated peak carry the relative error of the roots, the twiddles and the coarse buffer values (about 2^-18 each) times the peak, which reaches 1.27 x 32,767 sqrt(M), while the limit grows with sigma only. An input that lines these errors up worse than the drawn ones is not ruled out. Roots and twiddles of more bits, or buffer words of more than 39 bits, would lower the term.
 - With the precoder export on both jobs, ``make perf`` measures 120,284 cycles per slot against 119,969 without it, but its two jobs draw channels of their own (860 steps promoted against 1,101), so the two figures do not compare like for like. On the same channels, a four-state run of the slot before the final merge took 119,796 cycles with the export and 119,854 without it. While the packer wrote the 33 lines of each block at 64 antennas and 8 layers as bursts of at most four lines, the slot took 128,018 cycles, because those bursts with the LLR runs exceeded the write port's burst rate (16 IDs, write responses 200 cycles after the last beat). The packer now writes bursts of up to 16 lines, and the channel tap's buffer peaks at 192 of its 256 beats without holding the link.
 - The channel tap buffers 256 beats of 1,044 bits (about 267 kbit in a two-port RAM, not counted in the architecture's RAM table). It keeps all 16 layers of a beat, so at 8 layers half of every word is zero.
 - The taps decide on the link's beat in the cycle it is offered (context lookup by tag, the test for subcarrier 12 r + 6 and the abort bit), and the ready of the ingress and scheduler links now passes through them. These paths have not been synthesized or timed.
