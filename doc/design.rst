@@ -340,7 +340,7 @@ The unit is a chain of an input register, four stages and an output buffer:
 - The twiddle comes from a phase accumulator, a coarse quarter-wave table and a fine table, and one complex product. The real part of every fine factor is 2^17 less at most 2 and its imaginary part is below 2^10, so that product takes a shift, a small subtraction and two 19 x 11 multipliers. ``rtl/idft/gen_idft_tables.py`` checks both limits when it writes the table.
 - The output buffer reads each transform in natural order and applies the normalization, rounding and saturation.
 
-Points travel between stages with 21-bit I and Q. A buffer word holds 19-bit I and Q and one bit for the scale. The stage rounds each butterfly result at both scales of ``doc/arithmetic.rst`` in one pipeline step and keeps the fine one in the next step when both of its parts fit 19 bits. The bank wrapper ``kt_idft_banks`` packs a value whose I or Q does not fit 19 bits as I and Q shifted down by 2 with the bit set, and unpacks it on the read side, so the packing itself loses nothing. The checkers assert that every value written to a bank fits 19 bits or is a multiple of 4.
+Points travel between stages with 21-bit I and Q. A buffer word holds 19-bit I and Q and one bit for the scale, which keeps each bank in two RAM macros of 2,048 x 39 bits. The stage rounds each butterfly result at both scales of ``doc/arithmetic.rst`` in one pipeline step and keeps the fine one in the next step when both of its parts fit 19 bits. The bank wrapper ``kt_idft_banks`` packs a value whose I or Q does not fit 19 bits as I and Q shifted down by 2 with the bit set, and unpacks it on the read side, so the packing itself loses nothing. The checkers assert that every value written to a bank fits 19 bits or is a multiple of 4.
 
 Every read reserves an entry in the stage's output FIFO (32 entries, and 8 in the output buffer), so backpressure never drops a point. The output buffer registers the bank output before the normalization products, because the row select of the RAM tiling, the word unpacking and the bank select together left no time for the multiplier. A bank is read in the cycle after its last write and written again in the cycle after its last read. Transforms of one length therefore stream at one point per cycle without gaps.
 
