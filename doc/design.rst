@@ -406,7 +406,7 @@ Synthesis of the unit on its own at the slow ASAP7 corner (``make synth TOP=kt_i
      -
      - ``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``
    * - Synthesized netlist against the RTL, from a two-cycle reset, RAM macros compared at their pins
-     - equivalent
+     - not decided: the check spent its budget after 41 minutes (inconclusive)
      - equivalent
      - equivalence target of ``tools/tools.mk`` with ``EQ_UNIT=kt_idft EQ_F=rtl/idft/kt_idft_unit.f EQ_RESET='rst_n: 0'``
 
