@@ -24,15 +24,30 @@ module kt_idft_stage
   localparam int TwiddleIndexW = KtIdftCoarseW + KtIdftFineW;
   localparam int PhaseDrop = KtIdftPhaseW - TwiddleIndexW;
   localparam int QuarterW = KtIdftCoarseW - 2;
-  localparam int ProductW = 2 * KtIdftTwW;
-  localparam int RootLowW = 10;  // low root bits of the split lane multipliers
+  localparam int TwProductW = 2 * KtIdftTwW;
+  localparam int ZProductW = KtIdftMantW + KtIdftTwW;
+  localparam int TwSmallW = KtIdftTwW + KtIdftFineDeficitW + 1;
+  localparam int TwCrossW = KtIdftTwW + KtIdftFineImW;
+  localparam logic signed [TwProductW-1:0] TwRound = TwProductW'(1) << (KtIdftTwFrac - 1);
+  localparam int StoreTopW = KtIdftMantW - KtIdftStoreW + 1;
+  localparam int RootLowW = 11;  // signed low part of a root in the lane products
   localparam int RootHighW = KtIdftTwW - RootLowW;
   localparam int PartialHighW = KtIdftZW + RootHighW;
-  localparam int PartialLowW = KtIdftZW + RootLowW + 1;
+  localparam int PartialLowW = KtIdftZW + RootLowW - 1;  // |z| stays below 1.5 2^20
   localparam int TokenW = $bits(kt_idft_token_t);
 
-  typedef logic signed [KtIdftTwW-1:0] tw_t;
   typedef logic signed [KtIdftZW-1:0] z_t;
+
+  // A root component c is kept as high 2^11 + low with low in [-2^10, 2^10).
+  typedef struct packed {
+    logic signed [RootHighW-1:0] high;
+    logic signed [RootLowW-1:0]  low;
+  } root_part_t;
+
+  typedef struct packed {
+    root_part_t re;
+    root_part_t im;
+  } root_split_t;
   typedef logic signed [KtIdftAccW-1:0] acc_t;
 
   // Per-token information that travels beside the data.
@@ -65,13 +80,30 @@ module kt_idft_stage
   endfunction
 
   // Round half to even, for the butterfly outputs whose low bits are often all zero.
-  function automatic logic signed [KtIdftMantW-1:0] round_even(acc_t value,
-                                                                logic [KtIdftGrowthW-1:0] growth);
-    acc_t sum;
-    logic [5:0] shift;
-    shift = 6'd16 + 6'(growth);
-    sum = value + (acc_t'(1) <<< (shift - 6'd1)) - acc_t'(1) + acc_t'(value[shift]);
-    return KtIdftMantW'(sum >>> shift);
+  // The value is shifted first and then raised by one where the dropped bits
+  // call for it, so that the carry runs over the kept bits only.
+  function automatic logic signed [KtIdftMantW-1:0] round_even(acc_t value, logic [5:0] shift);
+    logic signed [KtIdftMantW-1:0] kept;
+    acc_t                          below;
+    logic                          half;
+    logic                          rest;
+    kept = KtIdftMantW'(value >>> shift);
+    below = value & ~({KtIdftAccW{1'b1}} << (shift - 6'd1));
+    half = value[shift-6'd1];
+    rest = below != '0;
+    return kept + KtIdftMantW'(half && (rest || kept[0]));
+  endfunction
+
+  // top bits of a value, which fits a buffer word at the fine scale when they all equal the sign
+  function automatic logic fits_store(logic [StoreTopW-1:0] top);
+    return (top == '0) || (top == '1);
+  endfunction
+
+  function automatic root_part_t split_root(logic signed [KtIdftTwW-1:0] value);
+    root_part_t part;
+    part.low = value[RootLowW-1:0];
+    part.high = RootHighW'(value >>> RootLowW) + RootHighW'(value[RootLowW-1]);
+    return part;
   endfunction
 
   // WRITE SIDE
@@ -277,14 +309,18 @@ module kt_idft_stage
   // TWIDDLE
   logic [TwiddleIndexW-1:0]       tw_index;
   logic [1:0]                     quadrant_2;
-  kt_idft_cplx_t                  quarter_2;
-  kt_idft_cplx_t                  fine_2;
-  kt_idft_cplx_t                  coarse_3;
-  kt_idft_cplx_t                  fine_3;
-  logic signed [ProductW-1:0]     tw_product_4 [4];
-  kt_idft_cplx_t                  twiddle_4;
-  (* keep *) kt_idft_cplx_t       twiddle_5;
-  (* keep *) kt_idft_cplx_t       twiddle_cross_5;  // copy for the cross products
+  kt_idft_tw_t                    quarter_2;
+  kt_idft_tw_t                    fine_2;
+  kt_idft_tw_t                    coarse_3;
+  logic [KtIdftFineDeficitW-1:0]  fine_deficit_3;
+  (* keep *) logic signed [KtIdftFineImW-1:0] fine_im_re_3;  // copy for the real part
+  (* keep *) logic signed [KtIdftFineImW-1:0] fine_im_im_3;  // copy for the imaginary part
+  kt_idft_tw_t                    coarse_4;
+  logic signed [TwSmallW-1:0]     tw_small_4 [2];  // coarse factor times the deficit
+  logic signed [TwCrossW-1:0]     tw_cross_4 [2];  // coarse factor times the fine imaginary part
+  kt_idft_tw_t                    twiddle_4;
+  (* keep *) kt_idft_tw_t         twiddle_5;
+  (* keep *) kt_idft_tw_t         twiddle_cross_5;  // copy for the cross products
 
   always_ff @(posedge clk) begin
     tw_index <= TwiddleIndexW'((phase + (KtIdftPhaseW'(1) << (PhaseDrop - 1))) >> PhaseDrop);
@@ -299,19 +335,26 @@ module kt_idft_stage
       2'd2: coarse_3 <= '{re: -quarter_2.re, im: -quarter_2.im};
       default: coarse_3 <= '{re: quarter_2.im, im: -quarter_2.re};
     endcase
-    fine_3 <= fine_2;
+    fine_deficit_3 <= KtIdftFineDeficitW'((KtIdftTwW'(1) <<< KtIdftTwFrac) - fine_2.re);
+    fine_im_re_3 <= KtIdftFineImW'(fine_2.im);
+    fine_im_im_3 <= KtIdftFineImW'(fine_2.im);
 
-    tw_product_4[0] <= coarse_3.re * fine_3.re;
-    tw_product_4[1] <= coarse_3.im * fine_3.im;
-    tw_product_4[2] <= coarse_3.re * fine_3.im;
-    tw_product_4[3] <= coarse_3.im * fine_3.re;
+    // The real part of the fine factor is 2^17 less at most 2, and its imaginary
+    // part stays below 2^10, so C F needs no full multiplier.
+    coarse_4 <= coarse_3;
+    tw_small_4[0] <= coarse_3.re * $signed({1'b0, fine_deficit_3});
+    tw_small_4[1] <= coarse_3.im * $signed({1'b0, fine_deficit_3});
+    tw_cross_4[0] <= coarse_3.im * fine_im_re_3;
+    tw_cross_4[1] <= coarse_3.re * fine_im_im_3;
 
     twiddle_5 <= twiddle_4;
     twiddle_cross_5 <= twiddle_4;
   end
 
-  assign twiddle_4.re = KtIdftTwW'((tw_product_4[0] - tw_product_4[1] + (ProductW'(1) <<< 15)) >>> 16);
-  assign twiddle_4.im = KtIdftTwW'((tw_product_4[2] + tw_product_4[3] + (ProductW'(1) <<< 15)) >>> 16);
+  assign twiddle_4.re = KtIdftTwW'(((TwProductW'(coarse_4.re) <<< KtIdftTwFrac) + TwRound
+      - TwProductW'(tw_small_4[0]) - TwProductW'(tw_cross_4[0])) >>> KtIdftTwFrac);
+  assign twiddle_4.im = KtIdftTwW'(((TwProductW'(coarse_4.im) <<< KtIdftTwFrac) + TwRound
+      - TwProductW'(tw_small_4[1]) + TwProductW'(tw_cross_4[1])) >>> KtIdftTwFrac);
 
   // DATA ALIGNMENT
   kt_idft_cplx_t                  value_2;
@@ -333,7 +376,7 @@ module kt_idft_stage
   end
 
   // TWIDDLE PRODUCT
-  logic signed [ProductW-1:0]     z_product_6 [4];
+  logic signed [ZProductW-1:0]    z_product_6 [4];
   z_t                             z_re;
   z_t                             z_im;
 
@@ -346,8 +389,10 @@ module kt_idft_stage
     z_product_6[3] <= value_cross_5.im * twiddle_cross_5.re;
   end
 
-  assign z_re = KtIdftZW'((z_product_6[0] - z_product_6[1] + (ProductW'(1) <<< 15)) >>> 16);
-  assign z_im = KtIdftZW'((z_product_6[2] + z_product_6[3] + (ProductW'(1) <<< 15)) >>> 16);
+  assign z_re = KtIdftZW'((z_product_6[0] - z_product_6[1]
+      + (ZProductW'(1) <<< (KtIdftTwFrac - 1))) >>> KtIdftTwFrac);
+  assign z_im = KtIdftZW'((z_product_6[2] + z_product_6[3]
+      + (ZProductW'(1) <<< (KtIdftTwFrac - 1))) >>> KtIdftTwFrac);
 
   // BUTTERFLY LANES
   // Lane q multiplies input p by the root of exponent q p mod r, kept by adding q per input.
@@ -392,37 +437,39 @@ module kt_idft_stage
       end
     end
 
-    // Each product is split at bit 10 of the root and the partial products are
-    // summed in the next adder stage, because the 19 x 18 product had no slack
+    // Each product is split at bit 11 of the root and the partial products are
+    // summed in the next adder stage, because the whole product had no slack
     // in one cycle. Every lane keeps its own copy of z, and the products of
     // z_re and of z_im read separate copies of the root, so that no operand
     // register is shared between lanes and every root bit feeds one product.
     // The copies are marked keep, because synthesis otherwise joins equal
     // registers into one of high fanout.
-    kt_idft_cplx_t root;
+    kt_idft_tw_t root;
+    root_split_t root_split;
     (* keep *) z_t lane_z_re_7;
     (* keep *) z_t lane_z_im_7;
-    (* keep *) kt_idft_cplx_t root_by_re_7;  // root read by the products of z_re
-    (* keep *) kt_idft_cplx_t root_by_im_7;  // root read by the products of z_im
+    (* keep *) root_split_t root_by_re_7;  // root read by the products of z_re
+    (* keep *) root_split_t root_by_im_7;  // root read by the products of z_im
 
     assign root = (q < side[6].radix) ? kt_idft_root(side[6].radix, exp_next) : '0;
+    assign root_split = '{re: split_root(root.re), im: split_root(root.im)};
 
     always_ff @(posedge clk) begin
       lane_z_re_7 <= z_re;
       lane_z_im_7 <= z_im;
-      root_by_re_7 <= root;
-      root_by_im_7 <= root;
+      root_by_re_7 <= root_split;
+      root_by_im_7 <= root_split;
     end
 
     always_ff @(posedge clk) begin
-      lane_high_8[0] <= lane_z_re_7 * $signed(root_by_re_7.re[KtIdftTwW-1:RootLowW]);
-      lane_high_8[1] <= lane_z_im_7 * $signed(root_by_im_7.im[KtIdftTwW-1:RootLowW]);
-      lane_high_8[2] <= lane_z_re_7 * $signed(root_by_re_7.im[KtIdftTwW-1:RootLowW]);
-      lane_high_8[3] <= lane_z_im_7 * $signed(root_by_im_7.re[KtIdftTwW-1:RootLowW]);
-      lane_low_8[0] <= lane_z_re_7 * $signed({1'b0, root_by_re_7.re[RootLowW-1:0]});
-      lane_low_8[1] <= lane_z_im_7 * $signed({1'b0, root_by_im_7.im[RootLowW-1:0]});
-      lane_low_8[2] <= lane_z_re_7 * $signed({1'b0, root_by_re_7.im[RootLowW-1:0]});
-      lane_low_8[3] <= lane_z_im_7 * $signed({1'b0, root_by_im_7.re[RootLowW-1:0]});
+      lane_high_8[0] <= lane_z_re_7 * root_by_re_7.re.high;
+      lane_high_8[1] <= lane_z_im_7 * root_by_im_7.im.high;
+      lane_high_8[2] <= lane_z_re_7 * root_by_re_7.im.high;
+      lane_high_8[3] <= lane_z_im_7 * root_by_im_7.re.high;
+      lane_low_8[0] <= lane_z_re_7 * root_by_re_7.re.low;
+      lane_low_8[1] <= lane_z_im_7 * root_by_im_7.im.low;
+      lane_low_8[2] <= lane_z_re_7 * root_by_re_7.im.low;
+      lane_low_8[3] <= lane_z_im_7 * root_by_im_7.re.low;
     end
 
     acc_t term_re_9;
@@ -491,6 +538,13 @@ module kt_idft_stage
   logic [KtIdftRadixW-1:0]        emit_left;
   logic [KtIdftRadixW-1:0]        emit_q;
   logic [KtIdftAddrW-1:0]         emit_addr;
+  (* keep *) logic [5:0]          fine_shift_re;  // rounding shifts, one copy per rounder
+  (* keep *) logic [5:0]          fine_shift_im;
+  (* keep *) logic [5:0]          coarse_shift_re;
+  (* keep *) logic [5:0]          coarse_shift_im;
+  logic                           round_valid;
+  kt_idft_token_t                 round_token;  // value at the coarse scale
+  kt_idft_cplx_t                  round_fine;
   logic                           emit_valid;
   kt_idft_token_t                 emit_token;
   logic [CreditW-1:0]             fifo_count;
@@ -502,9 +556,11 @@ module kt_idft_stage
     if (!rst_n) begin
       emit_left <= '0;
       emit_q <= '0;
+      round_valid <= 1'b0;
       emit_valid <= 1'b0;
     end else begin
-      emit_valid <= emit_left != '0;
+      round_valid <= emit_left != '0;
+      emit_valid <= round_valid;
       if (load) begin
         emit_left <= side[9].radix;
         emit_q <= '0;
@@ -515,18 +571,33 @@ module kt_idft_stage
     end
   end
 
+  // Each result is rounded at both scales, and the fine one is kept where
+  // both of its parts fit a buffer word.
   always_ff @(posedge clk) begin
     if (emit_left != '0) begin
-      emit_token.value.re <= round_even(hold_re[emit_q], hold_growth);
-      emit_token.value.im <= round_even(hold_im[emit_q], hold_growth);
-      emit_token.addr <= emit_addr;
-      emit_token.index <= hold_index;
-      emit_token.exponent <= hold_exponent;
-      emit_token.tag <= hold_tag;
-      emit_token.last <= hold_frame_last && (emit_left == 1);
+      round_fine.re <= round_even(hold_re[emit_q], fine_shift_re);
+      round_fine.im <= round_even(hold_im[emit_q], fine_shift_im);
+      round_token.value.re <= round_even(hold_re[emit_q], coarse_shift_re) <<< KtIdftCoarseShift;
+      round_token.value.im <= round_even(hold_im[emit_q], coarse_shift_im) <<< KtIdftCoarseShift;
+      round_token.addr <= emit_addr;
+      round_token.index <= hold_index;
+      round_token.exponent <= hold_exponent;
+      round_token.tag <= hold_tag;
+      round_token.last <= hold_frame_last && (emit_left == 1);
+    end
+    if (round_valid) begin
+      emit_token <= round_token;
+      if (fits_store(round_fine.re[KtIdftMantW-1-:StoreTopW])
+          && fits_store(round_fine.im[KtIdftMantW-1-:StoreTopW])) begin
+        emit_token.value <= round_fine;
+      end
     end
     if (load) begin
       hold_growth <= side[9].growth;
+      fine_shift_re <= 6'(KtIdftTwFrac) + 6'(side[9].growth);
+      fine_shift_im <= 6'(KtIdftTwFrac) + 6'(side[9].growth);
+      coarse_shift_re <= 6'(KtIdftTwFrac + KtIdftCoarseShift) + 6'(side[9].growth);
+      coarse_shift_im <= 6'(KtIdftTwFrac + KtIdftCoarseShift) + 6'(side[9].growth);
       hold_stride <= side[9].out_stride;
       hold_index <= side[9].index;
       hold_exponent <= side[9].exponent;
