@@ -231,7 +231,9 @@ module kt_sme_step
   // OPERANDS
   // Entries at and above U are zero on both sides of every dot product,
   // so rows left from an earlier request never count.
-  kt_row_t op_a[Lanes];
+  // a is registered twice, one copy for the products with b.i and one for
+  // those with b.q, to halve the load on each operand bit.
+  (* keep *) kt_row_t op_a[Lanes][2];
   kt_row_t op_b[Lanes];
   meta_t meta[DotLatency+1];
   logic meta_valid[DotLatency+1];
@@ -267,7 +269,8 @@ module kt_sme_step
           a_value = r_mat[lane_row[l]][k];
           b_value = (term == KtTermsW'(1)) ? z_mat[comp_slot][k][lane_col[l]] : w_mat[k][lane_col[l]];
         end
-        op_a[l][k] <= layer_mask[k] ? a_value : '0;
+        op_a[l][0][k] <= layer_mask[k] ? a_value : '0;
+        op_a[l][1][k] <= layer_mask[k] ? a_value : '0;
         op_b[l][k] <= layer_mask[k] ? b_value : '0;
       end
     end
@@ -320,13 +323,64 @@ module kt_sme_step
     );
   end
 
-  // STAGE 1 ROUNDING OF T AND THE Z TERM
-  // T is rounded by -ze. For P the Z term is rnd(Z_ij, we - ze - 17).
+  // Z TERM OF P
+  // rnd(Z_ij, we - ze - 17) needs no dot product, so it is rounded beside
+  // the last stage of the dot products.
+  kt_cp_t z_round[Lanes];
+
+  function automatic logic signed [PW-1:0] round_z(logic signed [KtMantW-1:0] value, int shift);
+    logic signed [KtMantW:0] moved;
+    if (shift <= 0) begin
+      return PW'(value) <<< (-shift);
+    end
+    if (shift > KtMantW) begin
+      return '0;
+    end
+    moved = (KtMantW + 1)'(value) >>> (shift - 1);
+    return PW'((moved + (KtMantW + 1)'(1)) >>> 1);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < Lanes; l++) begin
+      z_round[l].i <= round_z(meta[DotLatency-1].z_value[l].i, int'(meta[DotLatency-1].shift));
+      z_round[l].q <= round_z(meta[DotLatency-1].z_value[l].q, int'(meta[DotLatency-1].shift));
+    end
+  end
+
+  // STAGE 1 ROUNDING OF T AND THE LOW HALF OF P
+  // T is rounded by -ze. P = rnd(Z_ij) + the dot product is added in two
+  // halves over two stages, the carry between them registered.
+  localparam int LowPW = PW / 2;
+  localparam int HighPW = PW - LowPW;
+
+  typedef struct packed {
+    logic [LowPW:0]              low;  // with the carry out
+    logic signed [HighPW-1:0]    z_high;
+    logic signed [HighPW-1:0]    dot_high;
+  } p_half_t;
+
   meta_t meta1;
   logic valid1;
   wide_t round1_i[Lanes];
   wide_t round1_q[Lanes];
-  kt_cdot_t sum1[Lanes];
+  p_half_t half1_i[Lanes];
+  p_half_t half1_q[Lanes];
+
+  function automatic p_half_t add_low(logic signed [PW-1:0] z_value, logic signed [DotW-1:0] dot_value);
+    p_half_t half;
+    logic signed [PW-1:0] dot_wide;
+    dot_wide = PW'(dot_value);
+    half.low = (LowPW + 1)'(z_value[LowPW-1:0]) + (LowPW + 1)'(dot_wide[LowPW-1:0]);
+    half.z_high = z_value[PW-1:LowPW];
+    half.dot_high = dot_wide[PW-1:LowPW];
+    return half;
+  endfunction
+
+  function automatic logic signed [PW-1:0] add_high(p_half_t half);
+    logic signed [HighPW-1:0] high;
+    high = half.z_high + half.dot_high + HighPW'(half.low[LowPW]);
+    return {high, half.low[LowPW-1:0]};
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -341,19 +395,15 @@ module kt_sme_step
     int amount;
     m = meta[DotLatency];
     amount = int'(m.shift);
-    if (m.residual && amount < -RowShiftMax) begin
+    if (amount < -RowShiftMax) begin
       amount = -RowShiftMax;
     end
     meta1 <= m;
     for (int l = 0; l < Lanes; l++) begin
-      if (m.residual) begin
-        round1_i[l] <= round_shift(wide_t'(dot_sum[l].i), amount);
-        round1_q[l] <= round_shift(wide_t'(dot_sum[l].q), amount);
-      end else begin
-        round1_i[l] <= round_shift(wide_t'(m.z_value[l].i), amount);
-        round1_q[l] <= round_shift(wide_t'(m.z_value[l].q), amount);
-      end
-      sum1[l] <= dot_sum[l];
+      round1_i[l] <= round_shift(wide_t'(dot_sum[l].i), amount);
+      round1_q[l] <= round_shift(wide_t'(dot_sum[l].q), amount);
+      half1_i[l] <= add_low(z_round[l].i, dot_sum[l].i);
+      half1_q[l] <= add_low(z_round[l].q, dot_sum[l].q);
     end
   end
 
@@ -365,7 +415,6 @@ module kt_sme_step
   logic [Lanes-1:0] out_of_range;
   wide_t ident_i[Lanes];
   wide_t ident_q[Lanes];
-  kt_cp_t p_value[Lanes];
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
@@ -373,8 +422,6 @@ module kt_sme_step
       ident_q[l] = -round1_q[l];
       out_of_range[l] = meta1.ok[l] && (ident_i[l] > wide_t'(MantMax) || ident_i[l] < -wide_t'(MantMax)
           || ident_q[l] > wide_t'(MantMax) || ident_q[l] < -wide_t'(MantMax));
-      p_value[l].i = PW'(round1_i[l]) + PW'(sum1[l].i);
-      p_value[l].q = PW'(round1_q[l]) + PW'(sum1[l].q);
     end
   end
 
@@ -394,10 +441,13 @@ module kt_sme_step
     for (int l = 0; l < Lanes; l++) begin
       residual2[l].i <= sat_mant(ident_i[l]);
       residual2[l].q <= sat_mant(ident_q[l]);
-      p2[l] <= p_value[l];
+      p2[l].i <= add_high(half1_i[l]);
+      p2[l].q <= add_high(half1_q[l]);
     end
   end
 
+  // P is written from its register a stage after R', because each entry
+  // of P loads every lane.
   always_ff @(posedge clk) begin
     if (valid1 && meta1.residual) begin
       for (int l = 0; l < Lanes; l++) begin
@@ -407,10 +457,10 @@ module kt_sme_step
         end
       end
     end
-    if (valid1 && !meta1.residual) begin
+    if (valid2 && !meta2.residual) begin
       for (int l = 0; l < Lanes; l++) begin
-        if (meta1.ok[l]) begin
-          p_mat[meta1.buffer][meta1.row[l]][meta1.col[l]] <= p_value[l];
+        if (meta2.ok[l]) begin
+          p_mat[meta2.buffer][meta2.row[l]][meta2.col[l]] <= p2[l];
         end
       end
     end
@@ -542,18 +592,18 @@ module kt_sme_step
   // HERMITIAN ROWS OF P
   // Row i takes P_ij for j >= i and conj(W_ji) below the diagonal, where the
   // conjugate is taken after the rounding, as the triangle above was rounded.
-  function automatic kt_row_t round_row(kt_cp_t raw[Layers], logic [KtLayerW-1:0] row,
-                                        logic [BitsW-1:0] bits, logic [4:0] layers);
-    kt_row_t result;
+  // A row is rounded in two stages, the shift here and the increment of
+  // sum_row in the next.
+  function automatic kt_part_row_t round_row(kt_cp_t raw[Layers], logic [KtLayerW-1:0] row,
+                                             logic [BitsW-1:0] bits, logic [4:0] layers);
+    kt_part_row_t result;
     int shift;
     shift = int'(bits) - 17;
     for (int j = 0; j < Layers; j++) begin
-      result[j].i = sat_mant(round_shift(wide_t'(raw[j].i), shift));
-      result[j].q = sat_mant(round_shift(wide_t'(raw[j].q), shift));
+      result[j].i = round_part(wide_t'(raw[j].i), shift);
+      result[j].q = flip_part(round_part(wide_t'(raw[j].q), shift), j < int'(row));
       if (j == int'(row)) begin
         result[j].q = '0;
-      end else if (j < int'(row)) begin
-        result[j].q = -result[j].q;
       end
       if (j >= int'(layers)) begin
         result[j] = '0;
@@ -576,6 +626,20 @@ module kt_sme_step
     end
   end
 
+  // The last row lands in W two cycles after it is read, a cycle ahead of
+  // the first read of the next term.
+  logic pass_part_valid;
+  logic [KtLayerW-1:0] pass_part_index;
+  kt_part_row_t pass_part;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_part_valid <= 1'b0;
+    end else begin
+      pass_part_valid <= pass_valid;
+    end
+  end
+
   always_ff @(posedge clk) begin
     pass_index <= pass_row[KtLayerW-1:0];
     pass_shift_bits <= pass_bits;
@@ -583,8 +647,10 @@ module kt_sme_step
       pass_raw[j] <= (j >= int'(pass_row)) ? p_mat[comp_buf][pass_row[KtLayerW-1:0]][j]
                                            : p_mat[comp_buf][j][pass_row[KtLayerW-1:0]];
     end
-    if (pass_valid) begin
-      w_mat[pass_index] <= round_row(pass_raw, pass_index, pass_shift_bits, comp_layers);
+    pass_part_index <= pass_index;
+    pass_part <= round_row(pass_raw, pass_index, pass_shift_bits, comp_layers);
+    if (pass_part_valid) begin
+      w_mat[pass_part_index] <= sum_row(pass_part);
     end
   end
 
@@ -721,22 +787,46 @@ module kt_sme_step
     end
   end
 
-  // rounding stage, onto the link
+  // rounding stage
+  logic part_valid;
+  logic part_last;
+  logic [KtLayerW-1:0] part_row;
+  kt_step_rsp_t part_info;
+  logic [5:0] part_slot;
+  kt_part_row_t part_data;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rsp.valid <= 1'b0;
+      part_valid <= 1'b0;
     end else begin
-      rsp.valid <= read_valid;
+      part_valid <= read_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    rsp.info <= read_info;
-    rsp.slot <= read_slot;
+    part_info <= read_info;
+    part_slot <= read_slot;
+    part_row <= read_row;
+    part_last <= read_last;
+    part_data <= read_pass ? round_row(read_raw, read_row, read_bits, read_layers) : '0;
+  end
+
+  // increment stage, onto the link
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp.valid <= 1'b0;
+    end else begin
+      rsp.valid <= part_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rsp.info <= part_info;
+    rsp.slot <= part_slot;
     rsp.is_mf <= 1'b0;
-    rsp.row <= read_row;
-    rsp.last <= read_last;
-    rsp.data <= read_pass ? round_row(read_raw, read_row, read_bits, read_layers) : '0;
+    rsp.row <= part_row;
+    rsp.last <= part_last;
+    rsp.data <= sum_row(part_data);
   end
 
   // fields of the shared records that some stages do not need

@@ -62,6 +62,75 @@ package kt_sme_step_pkg;
     return KtMantW'(value);
   endfunction
 
+  // A rounded and saturated mantissa as base + up. The increment is left to
+  // the next stage, so that no carry runs through the shift.
+  typedef struct packed {
+    logic signed [KtMantW-1:0] base;
+    logic                      up;
+  } kt_part_t;
+
+  typedef struct packed {
+    kt_part_t q;
+    kt_part_t i;
+  } kt_cpart_t;
+
+  typedef kt_cpart_t [KtMaxLayers-1:0] kt_part_row_t;
+
+  // sat_mant(round_shift(value, shift)) in two parts. Past the shift, h is
+  // the value without its rounding bit, and h + up saturates exactly when h
+  // lies beyond the range or on its edge with up set (or clear below zero).
+  function automatic kt_part_t round_part(wide_t value, int shift);
+    kt_part_t part;
+    wide_t moved;
+    logic high_zero;
+    logic high_ones;
+    part = '0;
+    if (shift <= 0) begin
+      part.base = sat_mant(value <<< (-shift));
+      return part;
+    end
+    if (shift >= WideW) begin
+      return part;
+    end
+    moved = value >>> (shift - 1);
+    part.up = moved[0];
+    moved = moved >>> 1;
+    high_zero = moved[WideW-1:KtMantW-1] == '0;
+    high_ones = &moved[WideW-1:KtMantW-1];
+    if ((!moved[WideW-1] && !high_zero) || (high_zero && &moved[KtMantW-2:0] && part.up)) begin
+      part.base = KtMantW'(MantMax);
+      part.up = 1'b0;
+    end else if ((moved[WideW-1] && !high_ones)
+        || (high_ones && moved[KtMantW-2:0] == '0 && !part.up)) begin
+      part.base = -KtMantW'(MantMax);
+      part.up = 1'b0;
+    end else begin
+      part.base = moved[KtMantW-1:0];
+    end
+    return part;
+  endfunction
+
+  // -(base + up) is ~base + !up, so a negation costs no second carry.
+  function automatic kt_part_t flip_part(kt_part_t part, logic flip);
+    kt_part_t result;
+    result.base = part.base ^ {KtMantW{flip}};
+    result.up = part.up ^ flip;
+    return result;
+  endfunction
+
+  function automatic logic signed [KtMantW-1:0] part_sum(kt_part_t part);
+    return part.base + KtMantW'(part.up);
+  endfunction
+
+  function automatic kt_row_t sum_row(kt_part_row_t parts);
+    kt_row_t result;
+    for (int j = 0; j < KtMaxLayers; j++) begin
+      result[j].i = part_sum(parts[j].i);
+      result[j].q = part_sum(parts[j].q);
+    end
+    return result;
+  endfunction
+
   // nbits(fold(value))
   function automatic logic [6:0] fold_bits(wide_t value);
     logic [WideW-1:0] folded;
