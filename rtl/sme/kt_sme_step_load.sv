@@ -52,6 +52,8 @@ module kt_sme_step_load
   logic write_sel;
   logic signed [ExpW-1:0] pass_exp;
   kt_row_t pass_data;
+  kt_row_t write_conj;  // conjugates of pass_data
+  logic signed [ExpW-1:0] write_exp;  // ze of the request in the last stage
 
   assign row_info = req.info;
   assign row_layers = row_info.gram.flags.layers;
@@ -118,7 +120,7 @@ module kt_sme_step_load
       end
     end
     if (init_done) begin
-      slot_info[write_sel].ze <= pass_exp;
+      slot_info[write_sel].ze <= write_exp;
     end
   end
 
@@ -160,7 +162,7 @@ module kt_sme_step_load
           z_mat[write_sel][write_row][j] <= pass_data[j];
         end
         if (j > int'(write_row)) begin
-          z_mat[write_sel][j][write_row] <= conj18(pass_data[j]);
+          z_mat[write_sel][j][write_row] <= write_conj[j];
         end
       end
     end
@@ -314,20 +316,26 @@ module kt_sme_step_load
   end
 
   // PASS
-  // One row of Z per cycle, in two stages. The first takes the row and its
-  // shift amounts, the second rounds and writes them. The load moves on to
-  // the other slot after the first stage of the last row. The request
-  // constants that the second stage reads can change only at the end of
-  // the next cycle, when the first row of a new request is taken.
+  // One row of Z per cycle, in three stages: the row and its shift amounts,
+  // the shifts, then the rounding increments and the writes. The load moves
+  // on to the other slot after the first stage of the last row, and the
+  // request constants can change at the end of the next cycle, when the
+  // first row of a new request is taken. The second stage is the last to
+  // read them, so it registers the exponent of Z for the third.
   localparam int AmountW = ExpW + 2;
 
   logic [KtLayerW-1:0] read_row;
-  kt_row_t write_raw;
+  logic [KtLayerW-1:0] shift_row;
+  logic shift_sel;
+  logic shift_last;
+  logic shift_valid;
+  kt_row_t shift_raw;
   // one copy of each shift amount per component, for the fan-out
-  (* keep *) logic signed [AmountW-1:0] write_shift[Layers];
-  (* keep *) logic signed [AmountW-1:0] write_shift_q[Layers];
-  logic [40:0] write_c;
-  logic signed [AmountW-1:0] write_c_shift;
+  (* keep *) logic signed [AmountW-1:0] shift_i[Layers];
+  (* keep *) logic signed [AmountW-1:0] shift_q[Layers];
+  logic [40:0] shift_c;
+  logic signed [AmountW-1:0] shift_c_amount;
+  kt_part_row_t shift_part;
 
   assign shared = approx ? ExpW'(init_lz) - ExpW'(17) : ExpW'(lz_max) - ExpW'(17);
   assign pass_exp = approx ? shared : (lz_any ? ExpW'(base_exp) + shared + channel_shift : '0);
@@ -335,45 +343,74 @@ module kt_sme_step_load
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      shift_valid <= 1'b0;
       pass_write <= 1'b0;
     end else begin
-      pass_write <= pass_read;
+      shift_valid <= pass_read;
+      pass_write <= shift_valid;
     end
   end
 
   // a left shift past 20 leaves nothing inside 18 bits
   always_ff @(posedge clk) begin
     if (pass_read) begin
-      write_row <= read_row;
-      write_sel <= load_sel;
-      write_last <= pass_end;
-      write_raw <= z_mat[load_sel][read_row];
+      shift_row <= read_row;
+      shift_sel <= load_sel;
+      shift_last <= pass_end;
+      shift_raw <= z_mat[load_sel][read_row];
       for (int j = 0; j < Layers; j++) begin
         logic signed [AmountW-1:0] shift;
         shift = AmountW'(shared) - AmountW'(diff[read_row]) - AmountW'(diff[j]);
-        write_shift[j] <= (shift < -AmountW'(20)) ? -AmountW'(20) : shift;
-        write_shift_q[j] <= (shift < -AmountW'(20)) ? -AmountW'(20) : shift;
+        shift_i[j] <= (shift < -AmountW'(20)) ? -AmountW'(20) : shift;
+        shift_q[j] <= (shift < -AmountW'(20)) ? -AmountW'(20) : shift;
       end
-      write_c <= c_value[read_row];
-      write_c_shift <= AmountW'(shared) - AmountW'(v_value[read_row]);
+      shift_c <= c_value[read_row];
+      shift_c_amount <= AmountW'(shared) - AmountW'(v_value[read_row]);
     end
   end
 
+  // c_i 2^(v_i - sz) stays below 2^17 by the choice of sz, so the left
+  // shift cannot overflow and the value never saturates low.
   always_comb begin
-    wide_t rounded;
-    rounded = round_shift(wide_t'({1'b0, write_c}), int'(write_c_shift));
+    kt_part_t c_part;
+    c_part = round_part(wide_t'({1'b0, shift_c}), int'(shift_c_amount));
     for (int j = 0; j < Layers; j++) begin
-      pass_data[j] = '0;
+      shift_part[j] = '0;
       if (j >= int'(layers)) begin
-        pass_data[j] = '0;
+        shift_part[j] = '0;
       end else if (approx) begin
-        if (j == int'(write_row)) begin
-          pass_data[j].i = (rounded > wide_t'(MantMax)) ? KtMantW'(MantMax) : KtMantW'(rounded);
+        if (j == int'(shift_row)) begin
+          shift_part[j].i = c_part;
         end
       end else if (lz_any) begin
-        pass_data[j].i = sat_mant(round_shift(wide_t'(write_raw[j].i), int'(write_shift[j])));
-        pass_data[j].q = sat_mant(round_shift(wide_t'(write_raw[j].q), int'(write_shift_q[j])));
+        shift_part[j].i = round_part(wide_t'(shift_raw[j].i), int'(shift_i[j]));
+        shift_part[j].q = round_part(wide_t'(shift_raw[j].q), int'(shift_q[j]));
       end
+    end
+  end
+
+  // Each entry of Z is written as it is and, below the diagonal, as its
+  // conjugate, so the imaginary part has both increments.
+  kt_part_row_t write_part;
+
+  always_ff @(posedge clk) begin
+    if (shift_valid) begin
+      write_row <= shift_row;
+      write_sel <= shift_sel;
+      write_last <= shift_last;
+      write_part <= shift_part;
+      if (shift_last) begin
+        write_exp <= pass_exp;
+      end
+    end
+  end
+
+  assign pass_data = sum_row(write_part);
+
+  always_comb begin
+    for (int j = 0; j < Layers; j++) begin
+      write_conj[j].i = part_sum(write_part[j].i);
+      write_conj[j].q = part_sum(flip_part(write_part[j].q, 1'b1));
     end
   end
 
