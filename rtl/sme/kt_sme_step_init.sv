@@ -69,32 +69,54 @@ module kt_sme_step_init
   endfunction
 
   // ROWS
-  // One row of A' per cycle: squares, weighted terms, two sums. The
-  // diagonal's reciprocal runs beside them and lands one cycle later.
+  // One row of A' per cycle: the row is taken, then squares, weighted
+  // terms, two sums. The diagonal's reciprocal runs beside them and lands
+  // one cycle later.
   logic feed_valid;
   logic [KtLayerW-1:0] feed_layer;
   logic [KtMantW-2:0] diag;
+  logic row_taken;
+  logic [KtLayerW-1:0] taken_layer;
+  logic [KtMantW-2:0] taken_diag;
   logic [QW-1:0] diag_bits;
+  kt_row_t taken_row;
 
   assign feed_valid = state == InitRows && feed < CountW'(layers);
   assign feed_layer = feed[KtLayerW-1:0];
   assign diag = (a_rows[feed_layer][feed_layer].i < KtMantW'(DiagMin)) ? (KtMantW - 1)'(DiagMin)
                                                                       : a_rows[feed_layer][feed_layer].i[KtMantW-2:0];
-  assign diag_bits = count_bits(FW'(diag));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_taken <= 1'b0;
+    end else begin
+      row_taken <= feed_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    taken_layer <= feed_layer;
+    taken_diag <= diag;
+    for (int j = 0; j < Layers; j++) begin
+      kt_cm18_t entry;
+      entry = (j < int'(layers)) ? a_rows[feed_layer][j] : '0;
+      if (j == int'(feed_layer)) begin
+        entry.q = '0;
+      end
+      taken_row[j] <= entry;
+    end
+  end
+
+  assign diag_bits = count_bits(FW'(taken_diag));
 
   logic [SquareW:0] square1[Layers];
   logic signed [Layers-1:0][VW-1:0] weight1;
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < Layers; j++) begin
-      kt_cm18_t entry;
-      entry = a_rows[feed_layer][j];
-      if (j == int'(feed_layer)) begin
-        entry.q = '0;
-      end
-      square1[j] <= (j < int'(layers)) ? (SquareW + 1)'(SquareW'(entry.i * entry.i))
-          + (SquareW + 1)'(SquareW'(entry.q * entry.q)) : '0;
-      weight1[j] <= 2 * (VW'(layer_exp[j]) - VW'(layer_exp[feed_layer])) - VW'(10);
+      square1[j] <= (SquareW + 1)'(SquareW'(taken_row[j].i * taken_row[j].i))
+          + (SquareW + 1)'(SquareW'(taken_row[j].q * taken_row[j].q));
+      weight1[j] <= 2 * (VW'(layer_exp[j]) - VW'(layer_exp[taken_layer])) - VW'(10);
     end
   end
 
@@ -194,9 +216,9 @@ module kt_sme_step_init
       .clk      (clk),
       .rst_n    (rst_n),
       .en       (1'b1),
-      .in_valid (feed_valid),
-      .in_tag   ({feed_layer, diag_bits}),
-      .in_data  (normalize(FW'(diag), diag_bits)),
+      .in_valid (row_taken),
+      .in_tag   ({taken_layer, diag_bits}),
+      .in_data  (normalize(FW'(taken_diag), diag_bits)),
       .out_valid(ra_valid),
       .out_tag  (ra_tag),
       .out_data (ra)
@@ -407,9 +429,21 @@ module kt_sme_step_init
       .out_data (gs)
   );
 
+  // The operands of the entry product are selected a stage ahead of it.
+  // For alpha^opt the factor U goes into gF first, which is ready long
+  // before the first entry, so c_i takes one product only.
+  localparam int FactorW = RecipW + 5;
+
+  logic [FactorW-1:0] gf_scaled;
+
+  always_ff @(posedge clk) begin
+    gf_scaled <= FactorW'(gf) * FactorW'(layers);
+  end
+
   logic e1;
   logic [KtLayerW-1:0] layer_e1;
-  logic [2*RecipW-1:0] product_e1;
+  logic [FactorW-1:0] factor_e1;
+  logic [RecipW-1:0] recip_e1;
   logic signed [VW-1:0] v_e1;
 
   always_ff @(posedge clk) begin
@@ -422,13 +456,16 @@ module kt_sme_step_init
     end
     layer_e1 <= layer;
     if (per_layer) begin
-      product_e1 <= (2 * RecipW)'(a_value[layer]) * (2 * RecipW)'(gs);
+      factor_e1 <= FactorW'(a_value[layer]);
+      recip_e1 <= gs;
       v_e1 <= -VW'(10) - VW'(gs_tag[QW-1:0]);
     end else if (auto_alpha) begin
-      product_e1 <= (2 * RecipW)'(gf) * (2 * RecipW)'(ra_value[layer]);
+      factor_e1 <= gf_scaled;
+      recip_e1 <= ra_value[layer];
       v_e1 <= VW'(23) - VW'(qf) - VW'(qa_value[layer]);
     end else begin
-      product_e1 <= (2 * RecipW)'(alpha) * (2 * RecipW)'(ra_value[layer]);
+      factor_e1 <= FactorW'(alpha);
+      recip_e1 <= ra_value[layer];
       v_e1 <= -VW'(14) - VW'(qa_value[layer]);
     end
   end
@@ -445,7 +482,7 @@ module kt_sme_step_init
       e2 <= e1;
     end
     layer_e2 <= layer_e1;
-    c_e2 <= auto_alpha ? CW'(product_e1) * CW'(layers) : CW'(product_e1);
+    c_e2 <= CW'(factor_e1) * CW'(recip_e1);
     v_e2 <= v_e1;
   end
 
