@@ -21,7 +21,7 @@ module kt_sme
   localparam int YAddrW = $clog2(YDepth);
   localparam int XShiftW = 7;
   localparam int PendingW = $clog2(KtMaxLayers + 1);
-  localparam int LaneLatency = 6;
+  localparam int LaneLatency = 7;
   // Beats are issued only against free FIFO space, so the datapath never
   // stalls. The depth covers the RAM read, the lanes and the credit loop.
   localparam int ReDepth = LaneLatency + 4;

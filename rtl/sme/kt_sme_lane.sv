@@ -20,6 +20,19 @@ module kt_sme_lane
   localparam int MaxLeft = RoundW - 1;
   localparam int WideW = SumW + MaxLeft;
 
+  // STAGE 0 OPERANDS
+  // Each lane registers its own copy of the operands, so that neither the
+  // RAM read nor the column shared by the lanes drives a multiplier.
+  kt_cm18_t [Terms-1:0] row0;
+  kt_cm18_t [Terms-1:0] column0;
+  logic signed [XShiftW-1:0] shift0;
+
+  always_ff @(posedge clk) begin
+    row0 <= row;
+    column0 <= column;
+    shift0 <= x_shift;
+  end
+
   // STAGE 1 PRODUCTS
   logic signed [ProductW-1:0] ii1[Terms];
   logic signed [ProductW-1:0] qq1[Terms];
@@ -29,15 +42,15 @@ module kt_sme_lane
 
   for (genvar j = 0; j < Terms; j++) begin : g_term
     always_ff @(posedge clk) begin
-      ii1[j] <= row[j].i * column[j].i;
-      qq1[j] <= row[j].q * column[j].q;
-      iq1[j] <= row[j].i * column[j].q;
-      qi1[j] <= row[j].q * column[j].i;
+      ii1[j] <= row0[j].i * column0[j].i;
+      qq1[j] <= row0[j].q * column0[j].q;
+      iq1[j] <= row0[j].i * column0[j].q;
+      qi1[j] <= row0[j].q * column0[j].i;
     end
   end
 
   always_ff @(posedge clk) begin
-    shift1 <= x_shift;
+    shift1 <= shift0;
   end
 
   // STAGE 2 COMPLEX PRODUCTS AND FIRST LEVEL
