@@ -485,7 +485,9 @@ module kt_sme_step
   // STAGE 3 L OF A TERM
   meta_t meta3;
   logic valid3;
-  logic [BitsW-1:0] bits3[Lanes][2];
+  // The largest nbits over the group is nbits of the OR of the folded
+  // components, so the stage keeps one OR word instead of eight counts.
+  logic [PW-1:0] folded3;
   logic [Lanes-1:0] nonzero3;
 
   always_ff @(posedge clk) begin
@@ -498,11 +500,16 @@ module kt_sme_step
 
   always_ff @(posedge clk) begin
     meta3 <= meta2;
+    logic [PW-1:0] folded;
+    folded = '0;
     for (int l = 0; l < Lanes; l++) begin
-      bits3[l][0] <= fold_bits(wide_t'(p2[l].i));
-      bits3[l][1] <= fold_bits(wide_t'(p2[l].q));
+      if (meta2.ok[l]) begin
+        folded |= p2[l].i[PW-1] ? ~p2[l].i : p2[l].i;
+        folded |= p2[l].q[PW-1] ? ~p2[l].q : p2[l].q;
+      end
       nonzero3[l] <= meta2.ok[l] && (p2[l].i != '0 || p2[l].q != '0);
     end
+    folded3 <= folded;
   end
 
   logic [BitsW-1:0] group_bits;
@@ -513,11 +520,9 @@ module kt_sme_step
 
   always_comb begin
     group_bits = '0;
-    for (int l = 0; l < Lanes; l++) begin
-      for (int c = 0; c < 2; c++) begin
-        if (meta3.ok[l] && bits3[l][c] > group_bits) begin
-          group_bits = bits3[l][c];
-        end
+    for (int b = 0; b < PW; b++) begin
+      if (folded3[b]) begin
+        group_bits = BitsW'(b + 1);
       end
     end
   end

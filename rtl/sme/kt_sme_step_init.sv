@@ -307,13 +307,29 @@ module kt_sme_step_init
         << (2 * (17 - int'(qa_f3)));
   end
 
+  // F is accumulated in two halves. The carry out of the low half enters
+  // the high half a cycle later, and the last one has landed a cycle after
+  // the last term.
+  localparam int NormLowW = FW / 2;
+  localparam int NormHighW = FW - NormLowW;
+
   logic [FW-1:0] norm_f;
+  logic [NormLowW-1:0] norm_low;
+  logic [NormHighW-1:0] norm_high;
+  logic norm_carry;
+  logic [FW-1:0] norm_term;
+
+  assign norm_term = f4 ? product4 : '0;
+  assign norm_f = {norm_high, norm_low};
 
   always_ff @(posedge clk) begin
     if (start) begin
-      norm_f <= '0;
-    end else if (f4) begin
-      norm_f <= norm_f + product4;
+      norm_low <= '0;
+      norm_high <= '0;
+      norm_carry <= 1'b0;
+    end else begin
+      {norm_carry, norm_low} <= (NormLowW + 1)'(norm_low) + (NormLowW + 1)'(norm_term[NormLowW-1:0]);
+      norm_high <= norm_high + norm_term[FW-1:NormLowW] + NormHighW'(norm_carry);
     end
   end
 
@@ -328,11 +344,12 @@ module kt_sme_step_init
   end
 
   // reciprocal of F
-  // The bit count and the normalization of F take a stage each, so the
-  // reciprocal starts two cycles after the last term has been added.
+  // The last carry, the bit count and the normalization of F take a stage
+  // each, so the reciprocal starts three cycles after the last term has
+  // been added.
   logic norm_ready;
   logic norm_issued;
-  logic [1:0] norm_settled;
+  logic [2:0] norm_settled;
   logic [QW-1:0] norm_bits;
   logic [QW-1:0] norm_tag;
   logic [RecipW-1:0] norm_operand;
@@ -346,7 +363,7 @@ module kt_sme_step_init
     if (!rst_n) begin
       norm_settled <= '0;
     end else begin
-      norm_settled <= {norm_settled[0], state == InitNorm && summed == CountW'(layers)};
+      norm_settled <= {norm_settled[1:0], state == InitNorm && summed == CountW'(layers)};
     end
   end
 
@@ -356,7 +373,7 @@ module kt_sme_step_init
     norm_operand <= normalize(norm_f, norm_bits);
   end
 
-  assign norm_ready = state == InitNorm && norm_settled[1] && !norm_issued;
+  assign norm_ready = state == InitNorm && norm_settled[2] && !norm_issued;
 
   kt_recip #(
       .TAG_WIDTH(QW)
@@ -470,9 +487,15 @@ module kt_sme_step_init
     end
   end
 
+  // The product is split at bit 9 of the reciprocal into two
+  // FactorW x 9 products, which are added in the next stage.
+  localparam int SplitW = RecipW / 2;
+  localparam int PartialW = FactorW + SplitW;
+
   logic e2;
   logic [KtLayerW-1:0] layer_e2;
-  logic [CW-1:0] c_e2;
+  logic [PartialW-1:0] low_e2;
+  logic [PartialW-1:0] high_e2;
   logic signed [VW-1:0] v_e2;
 
   always_ff @(posedge clk) begin
@@ -482,20 +505,37 @@ module kt_sme_step_init
       e2 <= e1;
     end
     layer_e2 <= layer_e1;
-    c_e2 <= CW'(factor_e1) * CW'(recip_e1);
+    low_e2 <= PartialW'(factor_e1) * PartialW'(recip_e1[SplitW-1:0]);
+    high_e2 <= PartialW'(factor_e1) * PartialW'(recip_e1[RecipW-1:SplitW]);
     v_e2 <= v_e1;
   end
 
+  logic e3;
+  logic [KtLayerW-1:0] layer_e3;
+  logic [CW-1:0] c_e3;
+  logic signed [VW-1:0] v_e3;
+
   always_ff @(posedge clk) begin
-    if (e2) begin
-      c_value[layer_e2] <= c_e2;
-      v_value[layer_e2] <= v_e2;
+    if (!rst_n) begin
+      e3 <= 1'b0;
+    end else begin
+      e3 <= e2;
+    end
+    layer_e3 <= layer_e2;
+    c_e3 <= (CW'(high_e2) << SplitW) + CW'(low_e2);
+    v_e3 <= v_e2;
+  end
+
+  always_ff @(posedge clk) begin
+    if (e3) begin
+      c_value[layer_e3] <= c_e3;
+      v_value[layer_e3] <= v_e3;
     end
     if (start) begin
       lz <= -VW'(127);
-    end else if (e2) begin
+    end else if (e3) begin
       logic signed [VW-1:0] term;
-      term = VW'(count_bits(FW'(c_e2))) + v_e2;
+      term = VW'(count_bits(FW'(c_e3))) + v_e3;
       if (stored == '0 || term > lz) begin
         lz <= term;
       end
@@ -536,7 +576,7 @@ module kt_sme_step_init
         end
         InitEntries: begin
           feed <= feed + CountW'(entry_valid);
-          stored <= stored + CountW'(e2);
+          stored <= stored + CountW'(e3);
           if (stored == CountW'(layers)) begin
             state <= InitDone;
           end
