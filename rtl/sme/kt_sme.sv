@@ -17,7 +17,7 @@ module kt_sme
   localparam int LayersW = KtLayerW + 1;  // U, 1 to 16
   localparam int RowW = $bits(kt_cm18_t) * KtMaxLayers;
   localparam int XDepth = Buffers * Groups;
-  localparam int YDepth = Buffers * KtSymbols;
+  localparam int YDepth = Buffers << KtSymbolW;  // buffer and symbol form the address
   localparam int YAddrW = $clog2(YDepth);
   localparam int XShiftW = 7;
   localparam int PendingW = $clog2(KtMaxLayers + 1);
@@ -154,10 +154,10 @@ module kt_sme
   ) u_y_ram (
       .clk    (clk),
       .rd_en  (issue),
-      .rd_addr(YAddrW'(comp_sel ? KtSymbols : 0) + YAddrW'(symbol)),
+      .rd_addr({comp_sel, symbol}),
       .rd_data(y_row),
       .wr_en  (y_write),
-      .wr_addr(YAddrW'(load_sel ? KtSymbols : 0) + YAddrW'(mat.row)),
+      .wr_addr({load_sel, KtSymbolW'(mat.row)}),
       .wr_data(row_masked)
   );
 
