@@ -47,13 +47,14 @@ module kt_sme_step_load
   logic pass_read;
   logic pass_end;
   logic pass_write;
-  logic write_last;
+  logic shift_valid;
+  logic shift_sel;
+  logic shift_last;
   logic [KtLayerW-1:0] write_row;
   logic write_sel;
   logic signed [ExpW-1:0] pass_exp;
   kt_row_t pass_data;
   kt_row_t write_conj;  // conjugates of pass_data
-  logic signed [ExpW-1:0] write_exp;  // ze of the request in the last stage
 
   assign row_info = req.info;
   assign row_layers = row_info.gram.flags.layers;
@@ -67,7 +68,7 @@ module kt_sme_step_load
         state[s] <= SlotFree;
       end else if (release_valid && release_slot == 1'(s)) begin
         state[s] <= SlotFree;
-      end else if (init_done && write_sel == 1'(s)) begin
+      end else if (init_done && shift_sel == 1'(s)) begin
         state[s] <= SlotFull;
       end else if (load_sel == 1'(s)) begin
         if (accept && req.last) begin
@@ -120,7 +121,7 @@ module kt_sme_step_load
       end
     end
     if (init_done) begin
-      slot_info[write_sel].ze <= write_exp;
+      slot_info[shift_sel].ze <= pass_exp;
     end
   end
 
@@ -282,7 +283,7 @@ module kt_sme_step_load
 
   assign pass_read = init_state == InitPass;
   assign pass_end = pass_read && pass_row == CountW'(layers) - CountW'(1);
-  assign init_done = pass_write && write_last;
+  assign init_done = shift_valid && shift_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -320,15 +321,14 @@ module kt_sme_step_load
   // the shifts, then the rounding increments and the writes. The load moves
   // on to the other slot after the first stage of the last row, and the
   // request constants can change at the end of the next cycle, when the
-  // first row of a new request is taken. The second stage is the last to
-  // read them, so it registers the exponent of Z for the third.
+  // first row of a new request is taken, so no stage after the second reads
+  // them. The slot is marked full with ze at the second stage of the last
+  // row. Its last row of Z lands a cycle later, and the step engine reads
+  // the first row two cycles after the slot is full.
   localparam int AmountW = ExpW + 2;
 
   logic [KtLayerW-1:0] read_row;
   logic [KtLayerW-1:0] shift_row;
-  logic shift_sel;
-  logic shift_last;
-  logic shift_valid;
   kt_row_t shift_raw;
   // one copy of each shift amount per component, for the fan-out
   (* keep *) logic signed [AmountW-1:0] shift_i[Layers];
@@ -397,11 +397,7 @@ module kt_sme_step_load
     if (shift_valid) begin
       write_row <= shift_row;
       write_sel <= shift_sel;
-      write_last <= shift_last;
       write_part <= shift_part;
-      if (shift_last) begin
-        write_exp <= pass_exp;
-      end
     end
   end
 
