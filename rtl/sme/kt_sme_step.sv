@@ -90,14 +90,12 @@ module kt_sme_step
   seq_state_e seq_state;
   logic comp_slot;
   logic comp_buf;
-  logic [CountW-1:0] row_pos;
-  logic [CountW-1:0] col_pos;
   logic [KtTermsW-1:0] term;
   logic [CountW-1:0] rows_done;  // complete rows of R'
   logic [CountW-1:0] pass_row;
   logic [1:0] pass_wait;
   logic [BitsW-1:0] pass_bits;
-  logic [4:0] comp_layers;
+  logic [4:0] comp_layers;  // of the request in compute, from its start
   logic [KtTermsW-1:0] comp_terms;
   logic start;
   logic issue;
@@ -105,8 +103,6 @@ module kt_sme_step
   logic [KtLayerW-1:0] lane_row[Lanes];
   logic [KtLayerW-1:0] lane_col[Lanes];
   logic [Lanes-1:0] lane_ok;
-  logic [CountW-1:0] next_row;
-  logic [CountW-1:0] next_col;
   logic [CountW-1:0] need_row;
 
   // events into the records
@@ -124,36 +120,65 @@ module kt_sme_step
   logic free_event;
   logic out_buf;
 
-  assign comp_layers = buf_info[comp_buf].layers;
-  assign comp_terms = buf_info[comp_buf].terms;
   assign start = seq_state == SeqIdle && slot_full[comp_slot] && !buf_busy[comp_buf];
 
+  // GROUPS OF FOUR ENTRIES
   // Four entries per cycle, row by row: every (i, j) of T, or i <= j of P.
-  always_comb begin
+  // The group in issue is kept in registers, and the next one is planned
+  // from it, so the entry indices reach the operand reads straight from
+  // flops.
+  typedef struct packed {
+    logic [Lanes-1:0][KtLayerW-1:0] row;
+    logic [Lanes-1:0][KtLayerW-1:0] col;
+    logic [Lanes-1:0]               ok;
+    logic [CountW-1:0]              need_row;  // row of the last entry
+    logic [CountW-1:0]              next_row;  // first entry of the next group
+    logic [CountW-1:0]              next_col;
+    logic                           first;
+    logic                           last;
+  } group_t;
+
+  function automatic group_t plan_group(logic [CountW-1:0] row, logic [CountW-1:0] col,
+                                        logic [4:0] layers, logic residual);
+    group_t group;
     logic [CountW-1:0] r;
     logic [CountW-1:0] c;
-    r = row_pos;
-    c = col_pos;
-    need_row = '0;
+    group = '0;
+    group.first = row == '0 && col == '0;
+    r = row;
+    c = col;
     for (int l = 0; l < Lanes; l++) begin
-      lane_row[l] = r[KtLayerW-1:0];
-      lane_col[l] = c[KtLayerW-1:0];
-      lane_ok[l] = r < CountW'(comp_layers);
-      if (lane_ok[l]) begin
-        need_row = r;
-        if (c + 1'b1 == CountW'(comp_layers)) begin
+      group.row[l] = r[KtLayerW-1:0];
+      group.col[l] = c[KtLayerW-1:0];
+      group.ok[l] = r < CountW'(layers);
+      if (group.ok[l]) begin
+        group.need_row = r;
+        if (c + 1'b1 == CountW'(layers)) begin
           r = r + 1'b1;
-          c = (seq_state == SeqResidual) ? '0 : r;
+          c = residual ? '0 : r;
         end else begin
           c = c + 1'b1;
         end
       end
     end
-    next_row = r;
-    next_col = c;
+    group.next_row = r;
+    group.next_col = c;
+    group.last = r >= CountW'(layers);
+    return group;
+  endfunction
+
+  group_t group;
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      lane_row[l] = group.row[l];
+      lane_col[l] = group.col[l];
+    end
   end
 
-  assign group_last = next_row >= CountW'(comp_layers);
+  assign lane_ok = group.ok;
+  assign need_row = group.need_row;
+  assign group_last = group.last;
   assign issue = seq_state == SeqResidual
       || (seq_state == SeqTerm && (term != KtTermsW'(1) || need_row < rows_done));
   assign release_valid = seq_state == SeqTerm && issue && group_last && term == comp_terms;
@@ -164,8 +189,9 @@ module kt_sme_step
       seq_state <= SeqIdle;
       comp_slot <= 1'b0;
       comp_buf <= 1'b0;
-      row_pos <= '0;
-      col_pos <= '0;
+      comp_layers <= '0;
+      comp_terms <= '0;
+      group <= '0;
       term <= KtTermsW'(1);
       pass_row <= '0;
       pass_wait <= '0;
@@ -174,24 +200,22 @@ module kt_sme_step
         SeqIdle: begin
           if (start) begin
             seq_state <= SeqResidual;
-            row_pos <= '0;
-            col_pos <= '0;
+            comp_layers <= slot_info[comp_slot].layers;
+            comp_terms <= slot_info[comp_slot].terms;
+            group <= plan_group('0, '0, slot_info[comp_slot].layers, 1'b1);
           end
         end
         SeqResidual: begin
-          row_pos <= next_row;
-          col_pos <= next_col;
+          group <= plan_group(group.next_row, group.next_col, comp_layers, 1'b1);
           if (group_last) begin
             seq_state <= SeqTerm;
-            row_pos <= '0;
-            col_pos <= '0;
+            group <= plan_group('0, '0, comp_layers, 1'b0);
             term <= KtTermsW'(1);
           end
         end
         SeqTerm: begin
           if (issue) begin
-            row_pos <= next_row;
-            col_pos <= next_col;
+            group <= plan_group(group.next_row, group.next_col, comp_layers, 1'b0);
             if (group_last && term == comp_terms) begin
               seq_state <= SeqIdle;
               comp_slot <= !comp_slot;
@@ -219,8 +243,7 @@ module kt_sme_step
           if (pass_wait == 2'(PassLatency - 1)) begin
             seq_state <= SeqTerm;
             term <= term + 1'b1;
-            row_pos <= '0;
-            col_pos <= '0;
+            group <= plan_group('0, '0, comp_layers, 1'b0);
           end
         end
         default: seq_state <= SeqIdle;
@@ -288,7 +311,7 @@ module kt_sme_step
     end
     meta[0].residual <= seq_state == SeqResidual;
     meta[0].buffer <= comp_buf;
-    meta[0].first <= row_pos == '0 && col_pos == '0;
+    meta[0].first <= group.first;
     meta[0].last <= group_last;
     meta[0].final_term <= term == comp_terms;
     meta[0].layers <= comp_layers;
