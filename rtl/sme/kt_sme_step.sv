@@ -347,54 +347,104 @@ module kt_sme_step
   end
 
   // Z TERM OF P
-  // rnd(Z_ij, we - ze - 17) needs no dot product, so it is rounded beside
-  // the last stage of the dot products.
-  kt_cp_t z_round[Lanes];
+  // rnd(Z_ij, we - ze - 17) needs no dot product, so it is shifted beside
+  // the last stage of the dot products. Its rounding bit enters the low
+  // half of P as the carry in.
+  typedef struct packed {
+    logic signed [PW-1:0] value;
+    logic                 up;
+  } z_part_t;
 
-  function automatic logic signed [PW-1:0] round_z(logic signed [KtMantW-1:0] value, int shift);
-    logic signed [KtMantW:0] moved;
+  z_part_t z_part_i[Lanes];
+  z_part_t z_part_q[Lanes];
+
+  function automatic z_part_t shift_z(logic signed [KtMantW-1:0] value, int shift);
+    z_part_t part;
+    logic signed [PW-1:0] moved;
+    part = '0;
     if (shift <= 0) begin
-      return PW'(value) <<< (-shift);
+      part.value = PW'(value) <<< (-shift);
+    end else if (shift <= KtMantW) begin
+      moved = PW'(value) >>> (shift - 1);
+      part.up = moved[0];
+      part.value = moved >>> 1;
     end
-    if (shift > KtMantW) begin
-      return '0;
-    end
-    moved = (KtMantW + 1)'(value) >>> (shift - 1);
-    return PW'((moved + (KtMantW + 1)'(1)) >>> 1);
+    return part;
   endfunction
 
   always_ff @(posedge clk) begin
     for (int l = 0; l < Lanes; l++) begin
-      z_round[l].i <= round_z(meta[DotLatency-1].z_value[l].i, int'(meta[DotLatency-1].shift));
-      z_round[l].q <= round_z(meta[DotLatency-1].z_value[l].q, int'(meta[DotLatency-1].shift));
+      z_part_i[l] <= shift_z(meta[DotLatency-1].z_value[l].i, int'(meta[DotLatency-1].shift));
+      z_part_q[l] <= shift_z(meta[DotLatency-1].z_value[l].q, int'(meta[DotLatency-1].shift));
     end
   end
 
-  // STAGE 1 ROUNDING OF T AND THE LOW HALF OF P
-  // T is rounded by -ze. P = rnd(Z_ij) + the dot product is added in two
-  // halves over two stages, the carry between them registered.
+  // STAGE 1 SHIFT OF T AND THE LOW HALF OF P
+  // T is rounded by -ze, and I - T saturates to R'. The shift keeps the
+  // rounding bit apart and only the low bits of a value that can still
+  // land inside the range, so the next stage adds no more than 21 bits.
+  // P = rnd(Z_ij) + the dot product is added in two halves over two
+  // stages, the carry between them registered.
   localparam int LowPW = PW / 2;
   localparam int HighPW = PW - LowPW;
+  localparam int TW = KtMantW + 1;
+  localparam int IdentW = TW + 2;
 
   typedef struct packed {
-    logic [LowPW:0]              low;  // with the carry out
-    logic signed [HighPW-1:0]    z_high;
-    logic signed [HighPW-1:0]    dot_high;
+    logic                 above;  // at or past 2^18
+    logic                 below;  // below -2^18
+    logic                 up;
+    logic signed [TW-1:0] value;
+  } t_part_t;
+
+  typedef struct packed {
+    logic [LowPW:0]           low;  // with the carry out
+    logic signed [HighPW-1:0] z_high;
+    logic signed [HighPW-1:0] dot_high;
   } p_half_t;
 
-  meta_t meta1;
-  logic valid1;
-  wide_t round1_i[Lanes];
-  wide_t round1_q[Lanes];
-  p_half_t half1_i[Lanes];
-  p_half_t half1_q[Lanes];
+  function automatic t_part_t shift_t(wide_t value, int shift);
+    t_part_t part;
+    wide_t moved;
+    part = '0;
+    moved = '0;
+    if (shift <= 0) begin
+      moved = value <<< (-shift);
+    end else if (shift < WideW) begin
+      moved = value >>> (shift - 1);
+      part.up = moved[0];
+      moved = moved >>> 1;
+    end
+    part.above = !moved[WideW-1] && moved[WideW-2:TW-1] != '0;
+    part.below = moved[WideW-1] && !(&moved[WideW-2:TW-1]);
+    part.value = moved[TW-1:0];
+    return part;
+  endfunction
 
-  function automatic p_half_t add_low(logic signed [PW-1:0] z_value, logic signed [DotW-1:0] dot_value);
+  // 2^17 on the diagonal, less the rounded T, and whether it left the range
+  function automatic logic [KtMantW:0] finish_t(t_part_t part, logic diagonal);
+    logic signed [IdentW-1:0] ident;
+    logic signed [KtMantW-1:0] result;
+    logic outside;
+    ident = (diagonal ? IdentW'(1 << 17) : '0) - IdentW'(part.value) - IdentW'(part.up);
+    outside = part.above || part.below || ident > IdentW'(MantMax) || ident < -IdentW'(MantMax);
+    if (part.above || (!part.below && ident < -IdentW'(MantMax))) begin
+      result = -KtMantW'(MantMax);
+    end else if (part.below || ident > IdentW'(MantMax)) begin
+      result = KtMantW'(MantMax);
+    end else begin
+      result = KtMantW'(ident);
+    end
+    return {outside, result};
+  endfunction
+
+  function automatic p_half_t add_low(z_part_t z_value, logic signed [DotW-1:0] dot_value);
     p_half_t half;
     logic signed [PW-1:0] dot_wide;
     dot_wide = PW'(dot_value);
-    half.low = (LowPW + 1)'(z_value[LowPW-1:0]) + (LowPW + 1)'(dot_wide[LowPW-1:0]);
-    half.z_high = z_value[PW-1:LowPW];
+    half.low = (LowPW + 1)'(z_value.value[LowPW-1:0]) + (LowPW + 1)'(dot_wide[LowPW-1:0])
+        + (LowPW + 1)'(z_value.up);
+    half.z_high = z_value.value[PW-1:LowPW];
     half.dot_high = dot_wide[PW-1:LowPW];
     return half;
   endfunction
@@ -404,6 +454,13 @@ module kt_sme_step
     high = half.z_high + half.dot_high + HighPW'(half.low[LowPW]);
     return {high, half.low[LowPW-1:0]};
   endfunction
+
+  meta_t meta1;
+  logic valid1;
+  t_part_t t_part_i[Lanes];
+  t_part_t t_part_q[Lanes];
+  p_half_t half1_i[Lanes];
+  p_half_t half1_q[Lanes];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -423,10 +480,10 @@ module kt_sme_step
     end
     meta1 <= m;
     for (int l = 0; l < Lanes; l++) begin
-      round1_i[l] <= round_shift(wide_t'(dot_sum[l].i), amount);
-      round1_q[l] <= round_shift(wide_t'(dot_sum[l].q), amount);
-      half1_i[l] <= add_low(z_round[l].i, dot_sum[l].i);
-      half1_q[l] <= add_low(z_round[l].q, dot_sum[l].q);
+      t_part_i[l] <= shift_t(wide_t'(dot_sum[l].i), amount);
+      t_part_q[l] <= shift_t(wide_t'(dot_sum[l].q), amount);
+      half1_i[l] <= add_low(z_part_i[l], dot_sum[l].i);
+      half1_q[l] <= add_low(z_part_q[l], dot_sum[l].q);
     end
   end
 
@@ -436,15 +493,17 @@ module kt_sme_step
   kt_cm18_t residual2[Lanes];
   kt_cp_t p2[Lanes];
   logic [Lanes-1:0] out_of_range;
-  wide_t ident_i[Lanes];
-  wide_t ident_q[Lanes];
+  kt_cm18_t ident[Lanes];
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      ident_i[l] = ((meta1.row[l] == meta1.col[l]) ? wide_t'(1 << 17) : '0) - round1_i[l];
-      ident_q[l] = -round1_q[l];
-      out_of_range[l] = meta1.ok[l] && (ident_i[l] > wide_t'(MantMax) || ident_i[l] < -wide_t'(MantMax)
-          || ident_q[l] > wide_t'(MantMax) || ident_q[l] < -wide_t'(MantMax));
+      logic [KtMantW:0] finished_i;
+      logic [KtMantW:0] finished_q;
+      finished_i = finish_t(t_part_i[l], meta1.row[l] == meta1.col[l]);
+      finished_q = finish_t(t_part_q[l], 1'b0);
+      ident[l].i = finished_i[KtMantW-1:0];
+      ident[l].q = finished_q[KtMantW-1:0];
+      out_of_range[l] = meta1.ok[l] && (finished_i[KtMantW] || finished_q[KtMantW]);
     end
   end
 
@@ -462,8 +521,7 @@ module kt_sme_step
   always_ff @(posedge clk) begin
     meta2 <= meta1;
     for (int l = 0; l < Lanes; l++) begin
-      residual2[l].i <= sat_mant(ident_i[l]);
-      residual2[l].q <= sat_mant(ident_q[l]);
+      residual2[l] <= ident[l];
       p2[l].i <= add_high(half1_i[l]);
       p2[l].q <= add_high(half1_q[l]);
     end
@@ -475,8 +533,7 @@ module kt_sme_step
     if (valid1 && meta1.residual) begin
       for (int l = 0; l < Lanes; l++) begin
         if (meta1.ok[l]) begin
-          r_mat[meta1.row[l]][meta1.col[l]].i <= sat_mant(ident_i[l]);
-          r_mat[meta1.row[l]][meta1.col[l]].q <= sat_mant(ident_q[l]);
+          r_mat[meta1.row[l]][meta1.col[l]] <= ident[l];
         end
       end
     end
