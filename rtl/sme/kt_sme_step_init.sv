@@ -260,7 +260,7 @@ module kt_sme_step_init
   end
 
   logic f2;
-  logic [UW-1:0] u2;
+  (* keep *) logic [UW-1:0] u2[3];  // one copy per chunk product
   logic [SW-1:0] s_f2;
   logic [QW-1:0] qa_f2;
 
@@ -270,7 +270,9 @@ module kt_sme_step_init
     end else begin
       f2 <= f1;
     end
-    u2 <= UW'((ra_square1 + (2 * RecipW)'(1 << 17)) >> 18);
+    for (int k = 0; k < 3; k++) begin
+      u2[k] <= UW'((ra_square1 + (2 * RecipW)'(1 << 17)) >> 18);
+    end
     s_f2 <= s_f1;
     qa_f2 <= qa_f1;
   end
@@ -289,7 +291,7 @@ module kt_sme_step_init
       f3 <= f2;
     end
     for (int k = 0; k < 3; k++) begin
-      chunk3[k] <= (ChunkW + UW)'(s_chunks[k*ChunkW+:ChunkW]) * (ChunkW + UW)'(u2);
+      chunk3[k] <= (ChunkW + UW)'(s_chunks[k*ChunkW+:ChunkW]) * (ChunkW + UW)'(u2[k]);
     end
     qa_f3 <= qa_f2;
   end

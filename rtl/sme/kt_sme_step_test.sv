@@ -60,23 +60,39 @@ module kt_sme_step_test
 
   // POWERS
   // v_(p+1) = ceil(v_p r / 2^32) in three stages: 16-bit partial products,
-  // their sum, and the rounding up.
+  // their sum, and the rounding up. Each partial product takes its operand
+  // halves from registers of its own, loaded beside carry[First], so that
+  // no operand bit drives two multipliers.
   logic [VW-1:0] partial[Powers][4];
   logic [2*VW-1:0] product[Powers];
+  logic [VW-1:0] rounded_up[Powers];  // v_(p+2) ahead of its register
 
   for (genvar p = 0; p < Powers; p++) begin : g_power
     localparam int First = p * StagesPerPower;
-    logic [VW-1:0] operand;
-    logic [VW-1:0] norm;
+    logic [VW-1:0] factor_next;
+    logic [VW-1:0] norm_next;
+    (* keep *) logic [HalfW-1:0] factor_half[4];
+    (* keep *) logic [HalfW-1:0] norm_half[4];
 
-    assign operand = carry[First].power[p];
-    assign norm = carry[First].norm;
+    if (p == 0) begin : g_from_input
+      assign factor_next = in_norm[VW-1:0];
+      assign norm_next = in_norm[VW-1:0];
+    end else begin : g_from_power
+      assign factor_next = rounded_up[p-1];
+      assign norm_next = carry[First-1].norm;
+    end
 
     always_ff @(posedge clk) begin
-      partial[p][0] <= VW'(operand[HalfW-1:0]) * VW'(norm[HalfW-1:0]);
-      partial[p][1] <= VW'(operand[HalfW-1:0]) * VW'(norm[VW-1:HalfW]);
-      partial[p][2] <= VW'(operand[VW-1:HalfW]) * VW'(norm[HalfW-1:0]);
-      partial[p][3] <= VW'(operand[VW-1:HalfW]) * VW'(norm[VW-1:HalfW]);
+      for (int k = 0; k < 4; k++) begin
+        factor_half[k] <= factor_next[(k/2)*HalfW+:HalfW];
+        norm_half[k] <= norm_next[(k%2)*HalfW+:HalfW];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int k = 0; k < 4; k++) begin
+        partial[p][k] <= VW'(factor_half[k]) * VW'(norm_half[k]);
+      end
       carry[First+1] <= carry[First];
     end
 
@@ -86,9 +102,11 @@ module kt_sme_step_test
       carry[First+2] <= carry[First+1];
     end
 
+    assign rounded_up[p] = product[p][2*VW-1:VW] + VW'(product[p][VW-1:0] != '0);
+
     always_ff @(posedge clk) begin
       carry[First+3] <= carry[First+2];
-      carry[First+3].power[p+1] <= product[p][2*VW-1:VW] + VW'(product[p][VW-1:0] != '0);
+      carry[First+3].power[p+1] <= rounded_up[p];
     end
   end
 
