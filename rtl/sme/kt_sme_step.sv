@@ -254,9 +254,9 @@ module kt_sme_step
   // OPERANDS
   // Entries at and above U are zero on both sides of every dot product,
   // so rows left from an earlier request never count.
-  // a is registered twice, one copy for the products with b.i and one for
-  // those with b.q, to halve the load on each operand bit.
-  (* keep *) kt_row_t op_a[Lanes][2];
+  // a is registered four times, so that each bit of a drives one product
+  // of the dot product lane.
+  (* keep *) kt_row_t op_a[Lanes][4];
   kt_row_t op_b[Lanes];
   meta_t meta[DotLatency+1];
   logic meta_valid[DotLatency+1];
@@ -292,8 +292,9 @@ module kt_sme_step
           a_value = r_mat[lane_row[l]][k];
           b_value = (term == KtTermsW'(1)) ? z_mat[comp_slot][k][lane_col[l]] : w_mat[k][lane_col[l]];
         end
-        op_a[l][0][k] <= layer_mask[k] ? a_value : '0;
-        op_a[l][1][k] <= layer_mask[k] ? a_value : '0;
+        for (int c = 0; c < 4; c++) begin
+          op_a[l][c][k] <= layer_mask[k] ? a_value : '0;
+        end
         op_b[l][k] <= layer_mask[k] ? b_value : '0;
       end
     end

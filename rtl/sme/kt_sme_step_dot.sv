@@ -4,7 +4,7 @@ module kt_sme_step_dot
   import kt_sme_step_pkg::*;
 (
     input  logic     clk,
-    input  kt_row_t  a     [2],  // two copies, for b.i and for b.q
+    input  kt_row_t  a     [4],  // one copy per product of each component
     input  kt_row_t  b,
     output kt_cdot_t sum
 );
@@ -41,13 +41,13 @@ module kt_sme_step_dot
 
     always_ff @(posedge clk) begin
       ii_low1[k] <= PartW'(a[0][k].i) * PartW'(b_i_low);
-      ii_high1[k] <= PartW'(a[0][k].i) * PartW'(b_i_high);
       qi_low1[k] <= PartW'(a[0][k].q) * PartW'(b_i_low);
-      qi_high1[k] <= PartW'(a[0][k].q) * PartW'(b_i_high);
-      qq_low1[k] <= PartW'(a[1][k].q) * PartW'(b_q_low);
-      qq_high1[k] <= PartW'(a[1][k].q) * PartW'(b_q_high);
-      iq_low1[k] <= PartW'(a[1][k].i) * PartW'(b_q_low);
-      iq_high1[k] <= PartW'(a[1][k].i) * PartW'(b_q_high);
+      ii_high1[k] <= PartW'(a[1][k].i) * PartW'(b_i_high);
+      qi_high1[k] <= PartW'(a[1][k].q) * PartW'(b_i_high);
+      qq_low1[k] <= PartW'(a[2][k].q) * PartW'(b_q_low);
+      iq_low1[k] <= PartW'(a[2][k].i) * PartW'(b_q_low);
+      qq_high1[k] <= PartW'(a[3][k].q) * PartW'(b_q_high);
+      iq_high1[k] <= PartW'(a[3][k].i) * PartW'(b_q_high);
     end
   end
 
