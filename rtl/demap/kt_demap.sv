@@ -90,22 +90,23 @@ module kt_demap
     end
   end
 
+  // The register takes the link on every cycle, because a load enable on
+  // the accept would put the handshake in front of every bit. Only beats
+  // counted in in_valid are used downstream.
   always_ff @(posedge clk) begin
-    if (accept) begin
-      in_head.tag <= re.tag;
-      in_head.sc <= re.sc;
-      in_head.symbol <= re.symbol;
-      in_head.job_last <= re.job_last;
-      in_head.transform <= re.transform;
-      for (int k = 0; k < KtLanesPerBeat; k++) begin
-        in_head.lane[k].valid <= re.lane[k].valid;
-        in_head.lane[k].layer <= re.lane[k].layer;
-        in_head.lane[k].modulation <= re.lane[k].modulation;
-        in_head.lane[k].raw <= lane_raw[k];
-        in_head.lane[k].raw_x <= (lane_raw[k] && !re.lane[k].erase) ? re.lane[k].x : '0;
-      end
-      in_lane <= re.lane;
+    in_head.tag <= re.tag;
+    in_head.sc <= re.sc;
+    in_head.symbol <= re.symbol;
+    in_head.job_last <= re.job_last;
+    in_head.transform <= re.transform;
+    for (int k = 0; k < KtLanesPerBeat; k++) begin
+      in_head.lane[k].valid <= re.lane[k].valid;
+      in_head.lane[k].layer <= re.lane[k].layer;
+      in_head.lane[k].modulation <= re.lane[k].modulation;
+      in_head.lane[k].raw <= lane_raw[k];
+      in_head.lane[k].raw_x <= (lane_raw[k] && !re.lane[k].erase) ? re.lane[k].x : '0;
     end
+    in_lane <= re.lane;
   end
 
   // LANES
