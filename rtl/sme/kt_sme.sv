@@ -204,24 +204,24 @@ module kt_sme
     end
   end
 
+  // The operands load on every cycle, so the handshake is not their
+  // enable. gain_in_valid marks the cycles the gain takes.
   always_ff @(posedge clk) begin
-    if (x_write) begin
-      gain_in_sel <= load_sel;
-      gain_in_layer <= mat.row;
-      gain_in_diag <= mat.data[mat.row].i;
-      gain_in_noise <= row_info.gram.noise[mat.row];
-      gain_in_noise_exp <= row_info.gram.noise_exp[mat.row];
-      gain_in_loaded <= row_info.loaded;
-      gain_in_failed <= row_info.failed;
-      gain_in_step_err <= row_info.step_err;
-      gain_in_inv_exp <= row_info.inv_exp;
-      gain_in_layer_exp <= row_info.gram.layer_exp[mat.row];
-      gain_in_exp_h <= row_info.gram.flags.exp_h;
-      gain_in_exp_y <= row_info.gram.flags.exp_y;
-      gain_in_mf_exp <= row_info.gram.mf_exp;
-      gain_in_modulation <= kt_mod_e'(ctx.ctx[row_tag].modulation[mat.row]);
-      gain_in_llr_scale <= ctx.ctx[row_tag].llr_scale;
-    end
+    gain_in_sel <= load_sel;
+    gain_in_layer <= mat.row;
+    gain_in_diag <= mat.data[mat.row].i;
+    gain_in_noise <= row_info.gram.noise[mat.row];
+    gain_in_noise_exp <= row_info.gram.noise_exp[mat.row];
+    gain_in_loaded <= row_info.loaded;
+    gain_in_failed <= row_info.failed;
+    gain_in_step_err <= row_info.step_err;
+    gain_in_inv_exp <= row_info.inv_exp;
+    gain_in_layer_exp <= row_info.gram.layer_exp[mat.row];
+    gain_in_exp_h <= row_info.gram.flags.exp_h;
+    gain_in_exp_y <= row_info.gram.flags.exp_y;
+    gain_in_mf_exp <= row_info.gram.mf_exp;
+    gain_in_modulation <= kt_mod_e'(ctx.ctx[row_tag].modulation[mat.row]);
+    gain_in_llr_scale <= ctx.ctx[row_tag].llr_scale;
   end
 
   kt_sme_gain u_gain (
