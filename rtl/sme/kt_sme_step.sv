@@ -528,8 +528,6 @@ module kt_sme_step
     end
   end
 
-  // P is written from its register a stage after R', because each entry
-  // of P loads every lane.
   always_ff @(posedge clk) begin
     if (valid1 && meta1.residual) begin
       for (int l = 0; l < Lanes; l++) begin
@@ -538,10 +536,58 @@ module kt_sme_step
         end
       end
     end
-    if (valid2 && !meta2.residual) begin
-      for (int l = 0; l < Lanes; l++) begin
-        if (meta2.ok[l]) begin
-          p_mat[meta2.buffer][meta2.row[l]][meta2.col[l]] <= p2[l];
+  end
+
+  // P WRITE
+  // P is written from registers a stage after R', because each entry of P
+  // loads every lane. Each half of each buffer has a register copy of its
+  // own, so that no register bit drives all 512 entries.
+  localparam int Halves = 2;
+
+  typedef struct packed {
+    logic [Lanes-1:0][KtLayerW-2:0] row;  // within the half
+    logic [Lanes-1:0][KtLayerW-1:0] col;
+    kt_cp_t [Lanes-1:0]             data;
+  } p_write_t;
+
+  logic [Buffers-1:0][Halves-1:0][Lanes-1:0] p_hit;  // lane l writes into the half
+  (* keep *) p_write_t p_write[Buffers][Halves];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p_hit <= '0;
+    end else begin
+      for (int b = 0; b < Buffers; b++) begin
+        for (int h = 0; h < Halves; h++) begin
+          for (int l = 0; l < Lanes; l++) begin
+            p_hit[b][h][l] <= valid1 && !meta1.residual && meta1.ok[l] && meta1.buffer == 1'(b)
+                && meta1.row[l][KtLayerW-1] == 1'(h);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < Buffers; b++) begin
+      for (int h = 0; h < Halves; h++) begin
+        for (int l = 0; l < Lanes; l++) begin
+          p_write[b][h].row[l] <= meta1.row[l][KtLayerW-2:0];
+          p_write[b][h].col[l] <= meta1.col[l];
+          p_write[b][h].data[l].i <= add_high(half1_i[l]);
+          p_write[b][h].data[l].q <= add_high(half1_q[l]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < Buffers; b++) begin
+      for (int h = 0; h < Halves; h++) begin
+        for (int l = 0; l < Lanes; l++) begin
+          if (p_hit[b][h][l]) begin
+            p_mat[b][{1'(h), p_write[b][h].row[l]}][p_write[b][h].col[l]] <= p_write[b][h].data[l];
+          end
         end
       end
     end
