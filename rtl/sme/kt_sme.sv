@@ -18,7 +18,6 @@ module kt_sme
   localparam int RowW = $bits(kt_cm18_t) * KtMaxLayers;
   localparam int XDepth = Buffers * Groups;
   localparam int YDepth = Buffers << KtSymbolW;  // buffer and symbol form the address
-  localparam int YAddrW = $clog2(YDepth);
   localparam int XShiftW = 7;
   localparam int PendingW = $clog2(KtMaxLayers + 1);
   localparam int LaneLatency = 7;

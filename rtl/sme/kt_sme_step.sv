@@ -140,19 +140,19 @@ module kt_sme_step
 
   function automatic group_t plan_group(logic [CountW-1:0] row, logic [CountW-1:0] col,
                                         logic [4:0] layers, logic residual);
-    group_t group;
+    group_t plan;
     logic [CountW-1:0] r;
     logic [CountW-1:0] c;
-    group = '0;
-    group.first = row == '0 && col == '0;
+    plan = '0;
+    plan.first = row == '0 && col == '0;
     r = row;
     c = col;
     for (int l = 0; l < Lanes; l++) begin
-      group.row[l] = r[KtLayerW-1:0];
-      group.col[l] = c[KtLayerW-1:0];
-      group.ok[l] = r < CountW'(layers);
-      if (group.ok[l]) begin
-        group.need_row = r;
+      plan.row[l] = r[KtLayerW-1:0];
+      plan.col[l] = c[KtLayerW-1:0];
+      plan.ok[l] = r < CountW'(layers);
+      if (plan.ok[l]) begin
+        plan.need_row = r;
         if (c + 1'b1 == CountW'(layers)) begin
           r = r + 1'b1;
           c = residual ? '0 : r;
@@ -161,10 +161,10 @@ module kt_sme_step
         end
       end
     end
-    group.next_row = r;
-    group.next_col = c;
-    group.last = r >= CountW'(layers);
-    return group;
+    plan.next_row = r;
+    plan.next_col = c;
+    plan.last = r >= CountW'(layers);
+    return plan;
   endfunction
 
   group_t group;
@@ -424,17 +424,17 @@ module kt_sme_step
 
   // 2^17 on the diagonal, less the rounded T, and whether it left the range
   function automatic logic [KtMantW:0] finish_t(t_part_t part, logic diagonal);
-    logic signed [IdentW-1:0] ident;
+    logic signed [IdentW-1:0] difference;
     logic signed [KtMantW-1:0] result;
     logic outside;
-    ident = (diagonal ? IdentW'(1 << 17) : '0) - IdentW'(part.value) - IdentW'(part.up);
-    outside = part.above || part.below || ident > IdentW'(MantMax) || ident < -IdentW'(MantMax);
-    if (part.above || (!part.below && ident < -IdentW'(MantMax))) begin
+    difference = (diagonal ? IdentW'(1 << 17) : '0) - IdentW'(part.value) - IdentW'(part.up);
+    outside = part.above || part.below || difference > IdentW'(MantMax) || difference < -IdentW'(MantMax);
+    if (part.above || (!part.below && difference < -IdentW'(MantMax))) begin
       result = -KtMantW'(MantMax);
-    end else if (part.below || ident > IdentW'(MantMax)) begin
+    end else if (part.below || difference > IdentW'(MantMax)) begin
       result = KtMantW'(MantMax);
     end else begin
-      result = KtMantW'(ident);
+      result = KtMantW'(difference);
     end
     return {outside, result};
   endfunction
@@ -626,8 +626,8 @@ module kt_sme_step
   end
 
   always_ff @(posedge clk) begin
-    meta3 <= meta2;
     logic [PW-1:0] folded;
+    meta3 <= meta2;
     folded = '0;
     for (int l = 0; l < Lanes; l++) begin
       if (meta2.ok[l]) begin
