@@ -270,15 +270,15 @@ A MAC lane takes six cycles from its operands to the finished sum. Each 26 x 26 
 Small-matrix engine and demapper
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The small-matrix engine runs a free pipeline with credit-based input and an output FIFO. One output beat carries one symbol of four layers, so a subcarrier takes 12 ceil(U/4) cycles on the output. The per-layer gain takes the operands of each X row from a register, not from the scheduler's FIFO output. It writes rho and the symbol shift one cycle ahead of mu, scale and LLR shift, and that earlier write releases the buffer for its first beat, so U = 1 still takes 13 cycles per subcarrier. A beat reads mu, scale and shift six cycles after its issue. The demapper is fully pipelined at one beat per cycle, and selects the nearest levels by comparisons against mu-scaled thresholds. Each of its three partial products per LLR is formed from two register copies of the distance, one per half of the weight, and the two halves are added in the same stage.
+The small-matrix engine runs a free pipeline with credit-based input and an output FIFO. One output beat carries one symbol of four layers, so a subcarrier takes 12 ceil(U/4) cycles on the output. The per-layer gain takes the operands of each X row from a register, not from the scheduler's FIFO output. It writes rho and the symbol shift one cycle ahead of mu, scale and LLR shift, and that earlier write releases the buffer for its first beat, so U = 1 still takes 13 cycles per subcarrier. Each lane registers its own copy of the X row and the Y column ahead of its products, so a beat reads mu, scale and shift seven cycles after its issue. The Y RAM is addressed by buffer and symbol, 16 rows per buffer, so no adder sits between the link and the RAM. The demapper is fully pipelined at one beat per cycle, and selects the nearest levels by comparisons against mu-scaled thresholds. Each of its three partial products per LLR is formed from two register copies of the distance, one per half of the weight, and the two halves are added in the same stage.
 
 The step engine ``kt_sme_step`` is a second inverse producer inside the small-matrix engine, beside the Cholesky engine. It has its own four lanes of 16-term complex dot products, because the equalization lanes are busy 24 of every 33 cycles at (64, 8) and a step needs about 800 complex MACs. It works in three overlapped stages:
 
-- Intake (``kt_sme_step_load``) has two request slots. A' is stored in both triangles. In adaptive mode the base rows land in place and, once Lz is known, a pass of one row per cycle turns them into Z. In approximate mode ``kt_sme_step_init`` forms the weighted row norms, the reciprocals and alpha, and the pass writes the diagonal. The pass takes two stages per row, the shift amounts first and the rounding second, and intake moves on to the other slot after the first stage of the last row. The initializer sums the 16 terms of a row norm in carry-save form and resolves the sum in two half-width stages. The bit counts and normalizations of S_i and F each take a stage of their own ahead of the reciprocal.
-- Compute issues four entries per cycle: every entry of T, then the upper triangle of P for each Neumann term. An entry of P in row i issues once row i of R' is written, so the two phases overlap. Between terms the rounded P is copied into W. The weighted norm (``kt_sme_step_norm``) and the test (``kt_sme_step_test``) are fully pipelined.
-- Output reads one of two P buffers and rounds one full Hermitian row per cycle, so the rows of one request leave while the next one is computed. Responses leave in request order and the link has no back-pressure.
+- Intake (``kt_sme_step_load``) has two request slots. A' is stored in both triangles. In adaptive mode the base rows land in place and, once Lz is known, a pass of one row per cycle turns them into Z. In approximate mode ``kt_sme_step_init`` forms the weighted row norms, the reciprocals and alpha, and the pass writes the diagonal. The pass takes three stages per row: the shift amounts, the shifts with the saturation, and the rounding increments with the writes. Intake moves on to the other slot after the first stage of the last row and marks the slot full at the second. The last row of Z lands a cycle later, and compute reads the first row of Z two cycles after the slot is full. The initializer registers each row of A' ahead of its squares, sums the 16 terms of a row norm in carry-save form and resolves the sum in two half-width stages. F is accumulated in two halves with the carry between them registered. The bit counts and normalizations of S_i and F each take a stage of their own ahead of the reciprocal. The operands of each entry product are selected a stage ahead of it, and the product is split at bit 9 of the reciprocal into two halves, which are added in the next stage. For alpha^opt the factor U is applied to gF once per request, before the first entry.
+- Compute issues four entries per cycle: every entry of T, then the upper triangle of P for each Neumann term. The group of four entries in issue is held in registers and the next group is planned from it. An entry of P in row i issues once row i of R' is written, so the two phases overlap. Between terms the rounded P is copied into W. Each dot-product lane takes its first operand from four register copies, so that every bit drives one multiplier. T is shifted with its rounding bit kept apart, so I - T is formed and saturated on 21 bits. The Z term of P is shifted beside the last stage of the dot products, and P is added in two half-width stages, with the rounding bit of Z as the carry into the low half. P is written a cycle after R', each half of each buffer from a register copy of its own. The bit count of a group of P is that of the OR of its folded components. In the test every 16 x 16 partial product of the residual powers has operand registers of its own. The weighted norm (``kt_sme_step_norm``) and the test (``kt_sme_step_test``) are fully pipelined.
+- Output reads one of two P buffers and rounds one full Hermitian row per cycle, so the rows of one request leave while the next one is computed. A row is rounded in two stages, the shift and the saturation first and an 18-bit increment second. The rounding bit of a conjugated entry enters the increment inverted, so the negation needs no carry of its own. The copy of P into W is rounded the same way. Responses leave in request order and the link has no back-pressure.
 
-R', W, P and both slots of A' and Z are flop arrays of 16 x 16 entries, about 113 kbit in all. The engine takes 26.8 cycles per request at (64, 8) in adaptive mode, 99.4 at (64, 16) and 82.2 at (64, 8) in approximate mode with K = 3. A lone request takes 77, 162 and 161 cycles from its first row to its last response row (``make test-sme_step``).
+R', W, P and both slots of A' and Z are flop arrays of 16 x 16 entries, about 113 kbit in all. The engine takes 26.8 cycles per request at (64, 8) in adaptive mode, 99.4 at (64, 16) and 82.2 at (64, 8) in approximate mode with K = 3. A lone request takes 78, 163 and 165 cycles from its first row to its last response row (``make test-sme_step``).
 
 Packer
 ~~~~~~
