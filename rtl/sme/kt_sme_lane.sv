@@ -21,15 +21,17 @@ module kt_sme_lane
   localparam int WideW = SumW + MaxLeft;
 
   // STAGE 0 OPERANDS
-  // Each lane registers its own copy of the operands, so that neither the
-  // RAM read nor the column shared by the lanes drives a multiplier.
-  kt_cm18_t [Terms-1:0] row0;
-  kt_cm18_t [Terms-1:0] column0;
+  // Each lane registers its own copies of the operands, so that neither the
+  // RAM read nor the column shared by the lanes drives a multiplier, and
+  // each operand bit drives one product. Copy 0 of the row meets column.i,
+  // copy 0 of the column meets row.i.
+  (* keep *) kt_cm18_t [1:0][Terms-1:0] row0;
+  (* keep *) kt_cm18_t [1:0][Terms-1:0] column0;
   logic signed [XShiftW-1:0] shift0;
 
   always_ff @(posedge clk) begin
-    row0 <= row;
-    column0 <= column;
+    row0 <= {row, row};
+    column0 <= {column, column};
     shift0 <= x_shift;
   end
 
@@ -42,10 +44,10 @@ module kt_sme_lane
 
   for (genvar j = 0; j < Terms; j++) begin : g_term
     always_ff @(posedge clk) begin
-      ii1[j] <= row0[j].i * column0[j].i;
-      qq1[j] <= row0[j].q * column0[j].q;
-      iq1[j] <= row0[j].i * column0[j].q;
-      qi1[j] <= row0[j].q * column0[j].i;
+      ii1[j] <= row0[0][j].i * column0[0][j].i;
+      qq1[j] <= row0[1][j].q * column0[1][j].q;
+      iq1[j] <= row0[1][j].i * column0[0][j].q;
+      qi1[j] <= row0[0][j].q * column0[1][j].i;
     end
   end
 
