@@ -270,7 +270,7 @@ A MAC lane takes six cycles from its operands to the finished sum. Each 26 x 26 
 Small-matrix engine and demapper
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The small-matrix engine runs a free pipeline with credit-based input and an output FIFO. One output beat carries one symbol of four layers, so a subcarrier takes 12 ceil(U/4) cycles on the output. The per-layer gain takes the operands of each X row from a register, not from the scheduler's FIFO output. It writes rho and the symbol shift one cycle ahead of mu, scale and LLR shift, and that earlier write releases the buffer for its first beat, so U = 1 still takes 13 cycles per subcarrier. Each lane registers its own copy of the X row and the Y column ahead of its products, so a beat reads mu, scale and shift seven cycles after its issue. The Y RAM is addressed by buffer and symbol, 16 rows per buffer, so no adder sits between the link and the RAM. The demapper is fully pipelined at one beat per cycle, and selects the nearest levels by comparisons against mu-scaled thresholds. Each of its three partial products per LLR is formed from two register copies of the distance, one per half of the weight, and the two halves are added in the same stage.
+The small-matrix engine runs a free pipeline with credit-based input and an output FIFO. One output beat carries one symbol of four layers, so a subcarrier takes 12 ceil(U/4) cycles on the output. The per-layer gain takes the operands of each X row from a register, not from the scheduler's FIFO output. It writes rho and the symbol shift one cycle ahead of mu, scale and LLR shift, and that earlier write releases the buffer for its first beat, so U = 1 still takes 13 cycles per subcarrier. Each lane registers two copies of the X row and of the Y column ahead of its products, so that every operand bit drives one product, and a beat reads mu, scale and shift seven cycles after its issue. The Y RAM is addressed by buffer and symbol, 16 rows per buffer, so no adder sits between the link and the RAM. The demapper is fully pipelined at one beat per cycle, and selects the nearest levels by comparisons against mu-scaled thresholds. Each of its three partial products per LLR is formed from two register copies of the distance, one per half of the weight, and the two halves are added in the same stage.
 
 The step engine ``kt_sme_step`` is a second inverse producer inside the small-matrix engine, beside the Cholesky engine. It has its own four lanes of 16-term complex dot products, because the equalization lanes are busy 24 of every 33 cycles at (64, 8) and a step needs about 800 complex MACs. It works in three overlapped stages:
 

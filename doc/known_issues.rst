@@ -100,9 +100,9 @@ Each unit below was also synthesized alone, with the command in its row. Such a 
      - +118 ps
      - Products of the array lanes.
    * - Small-matrix engine, ``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``
-     - +13.0 ps
-     - +75 ps
-     - Products of an equalization lane, from the lane's own operand registers. Each row bit drives two 18 x 18 multipliers.
+     - +97.5 ps
+     - +54 ps
+     - The product of the noise term and the diagonal in the gain unit, which is shifted in the same stage. It is the latest path of the estimate too. The product has no stage of its own, because the early output of the gain, which releases a buffer at U = 1, would come a cycle later. The effect on the rate at U = 1 is read from the design and has not been simulated.
    * - Step engine, ``make synth TOP=kt_sme_step_flat RTL_F=syn/kt_sme_step_flat.f``
      - +83.5 ps
      - +106 ps
@@ -120,7 +120,7 @@ Each unit below was also synthesized alone, with the command in its row. Such a 
      - +228 ps
      - Partial products of a lane.
 
-The estimate, not the netlist figure, decides how synthesis builds a path. Wherever its estimate still meets the clock it builds the smallest adder, a ripple chain, so the netlist figures are set by chains that the estimate accepts, and they move by 100 ps or more from run to run. In the step engine every rounding is now split into a stage that shifts and saturates and a stage that adds the rounding bit, P is added in two halves, operand selects are registered ahead of the multipliers, and every operand bit of a multiplier drives one multiplier. Over the seven unit runs of the step engine while these changes went in, the netlist figure went from -378.8 ps to +83.5 ps. The estimate ranged from +22 to +130 ps between runs that differed only in register copies, and in one of them the latest estimated path was the write of P into its 57 kbit of flops, at +28 ps. Each half of each P buffer is now written from a register copy of its own, and the last run has +106 ps. The small-matrix engine's lanes register their operands, and its Y RAM address needs no adder. One change went into the substitution tail of the Cholesky core, the copies of r 2^k. A unit run with one shared r 2^k register gave -73.3 ps there, limited by the fan-out rather than by the adder. The full-design figures above predate these changes of the step engine, the small-matrix engine and the demapper. The full-design run was made before the IDFT, the transform pass, the precoder export and its taps joined ``kt_mud.f``, and the full design has not been synthesized with them. The IDFT, the transform pass and the precoder export were synthesized alone (see below), and the precoder taps not at all.
+The estimate, not the netlist figure, decides how synthesis builds a path. Wherever its estimate still meets the clock it builds the smallest adder, a ripple chain, so the netlist figures are set by chains that the estimate accepts, and they move by 100 ps or more from run to run. In the step engine every rounding is now split into a stage that shifts and saturates and a stage that adds the rounding bit, P is added in two halves, operand selects are registered ahead of the multipliers, and every operand bit of a multiplier drives one multiplier. Over the seven unit runs of the step engine while these changes went in, the netlist figure went from -378.8 ps to +83.5 ps. The estimate ranged from +22 to +130 ps between runs that differed only in register copies, and in one of them the latest estimated path was the write of P into its 57 kbit of flops, at +28 ps. Each half of each P buffer is now written from a register copy of its own, and the last run has +106 ps. The small-matrix engine's lanes register two copies of their operands, and its Y RAM address needs no adder. One change went into the substitution tail of the Cholesky core, the copies of r 2^k. A unit run with one shared r 2^k register gave -73.3 ps there, limited by the fan-out rather than by the adder. The full-design figures above predate these changes of the step engine, the small-matrix engine and the demapper. The full-design run was made before the IDFT, the transform pass, the precoder export and its taps joined ``kt_mud.f``, and the full design has not been synthesized with them. The IDFT, the transform pass and the precoder export were synthesized alone (see below), and the precoder taps not at all.
 
 Weaknesses
 ----------
