@@ -68,19 +68,19 @@ Setup slack of the synthesized netlist
      - A slice product of the substitution tail, whose final adder synthesis builds as a ripple chain.
    * - ``u_sme``
      - -164.9 ps
-     - Not reported by the full-design run, which lists its ten worst paths only, all in ``u_chol``. Alone the unit has -8.0 ps (below).
+     - Not reported by the full-design run, which lists its ten worst paths only, all in ``u_chol``. Alone the unit had -8.0 ps then and has +97.5 ps since the changes below.
    * - ``u_sme_step``
      - -128.7 ps
-     - Not reported by the full-design run. Alone the unit has -378.8 ps in the pass that writes Z (below).
+     - Not reported by the full-design run. Alone the unit had -378.8 ps then, in the pass that writes Z, and has +83.5 ps since the changes below.
    * - ``u_gram``
      - -104.6 ps
-     - Not reported by the full-design run.
+     - Not reported by the full-design run. Alone the unit has +168.0 ps, and its closest paths are the array products (below).
    * - ``u_bp_sched``
      - -99.0 ps
      - Not reported by the full-design run. Alone the unit meets the clock.
    * - ``u_demap``
      - -51.7 ps
-     - Not reported by the full-design run. A lane alone has 169 ps.
+     - Not reported by the full-design run. A lane alone has 169 ps, and the whole unit alone +150.3 ps after the change of its input register below.
 
 Each unit below was also synthesized alone, with the command in its row. Such a run has its own synthesis estimate, and the netlist figure is the worst slack of the unit timed with ideal clocks and unbuffered nets.
 
@@ -120,7 +120,7 @@ Each unit below was also synthesized alone, with the command in its row. Such a 
      - +228 ps
      - Partial products of a lane.
 
-The estimate, not the netlist figure, decides how synthesis builds a path. Wherever its estimate still meets the clock it builds the smallest adder, a ripple chain, so the netlist figures are set by chains that the estimate accepts, and they move by 100 ps or more from run to run. In the step engine every rounding is now split into a stage that shifts and saturates and a stage that adds the rounding bit, P is added in two halves, operand selects are registered ahead of the multipliers, and every operand bit of a multiplier drives one multiplier. Over the seven unit runs of the step engine while these changes went in, the netlist figure went from -378.8 ps to +83.5 ps. The estimate ranged from +22 to +130 ps between runs that differed only in register copies, and in one of them the latest estimated path was the write of P into its 57 kbit of flops, at +28 ps. Each half of each P buffer is now written from a register copy of its own, and the last run has +106 ps. The small-matrix engine's lanes register two copies of their operands, and its Y RAM address needs no adder. One change went into the substitution tail of the Cholesky core, the copies of r 2^k. A unit run with one shared r 2^k register gave -73.3 ps there, limited by the fan-out rather than by the adder. The full-design figures above predate these changes of the step engine, the small-matrix engine and the demapper. The full-design run was made before the IDFT, the transform pass, the precoder export and its taps joined ``kt_mud.f``, and the full design has not been synthesized with them. The IDFT, the transform pass and the precoder export were synthesized alone (see below), and the precoder taps not at all.
+The estimate, not the netlist figure, decides how synthesis builds a path. Wherever its estimate still meets the clock it builds the smallest adder, a ripple chain, so the netlist figures are set by chains that the estimate accepts, and they move by 100 ps or more from run to run. In the step engine every rounding is now split into a stage that shifts and saturates and a stage that adds the rounding bit, P is added in two halves, operand selects are registered ahead of the multipliers, and every operand bit of a multiplier drives one multiplier. Over the seven unit runs of the step engine while these changes went in, the netlist figure went from -378.8 ps to +83.5 ps. The estimate ranged from +22 to +130 ps between runs that differed only in register copies, and in one of them the latest estimated path was the write of P into its 57 kbit of flops, at +28 ps. Each half of each P buffer is now written from a register copy of its own, and the last run has +106 ps. The small-matrix engine's lanes register two copies of their operands, and its Y RAM address needs no adder. The demapper's input register and the gain operands of the small-matrix engine load on every cycle, so the handshake from the unit before no longer enables several hundred flops. The demapper was not synthesized alone before this change. One change went into the substitution tail of the Cholesky core, the copies of r 2^k. A unit run with one shared r 2^k register gave -73.3 ps there, limited by the fan-out rather than by the adder. The full-design figures above predate these changes of the step engine, the small-matrix engine and the demapper. The full-design run was made before the IDFT, the transform pass, the precoder export and its taps joined ``kt_mud.f``, and the full design has not been synthesized with them. The IDFT, the transform pass and the precoder export were synthesized alone (see below), and the precoder taps not at all.
 
 Weaknesses
 ----------
