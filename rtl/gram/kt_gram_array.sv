@@ -43,10 +43,36 @@ module kt_gram_array
   kt_iq16_t h_store[2][Slots][KtMaxLayers];
   kt_iq16_t y_store[2][Slots][KtSymbols];
 
+  // The beat is registered before it is written, so that the handshake of
+  // the link does not enable the 115 kbit of the banks in the same cycle.
+  // A bank is first read three cycles after its last beat is taken.
+  logic stored_en;
+  logic stored_bank;
+  logic [1:0] stored_size;
+  logic [KtAntPairW-1:0] stored_pair;
+  kt_iq16_t [1:0][KtMaxLayers-1:0] stored_h;
+  kt_iq16_t [1:0][KtSymbols-1:0] stored_y;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stored_en <= 1'b0;
+    end else begin
+      stored_en <= write_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stored_bank <= write_bank;
+    stored_size <= write_size;
+    stored_pair <= write_pair;
+    stored_h <= write_h;
+    stored_y <= write_y;
+  end
+
   logic [5:0] size_mask;
 
   always_comb begin
-    case (write_size)
+    case (stored_size)
       2'd0: size_mask = 6'd15;
       2'd1: size_mask = 6'd31;
       default: size_mask = 6'd63;
@@ -59,17 +85,17 @@ module kt_gram_array
     logic [4:0] pair;
 
     assign pair = 5'((6'(slot) & size_mask) >> 1);
-    assign slot_hit[slot] = write_en && (pair == write_pair);
+    assign slot_hit[slot] = stored_en && (pair == stored_pair);
   end
 
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < Slots; slot++) begin
       if (slot_hit[slot]) begin
         for (int layer = 0; layer < KtMaxLayers; layer++) begin
-          h_store[write_bank][slot][layer] <= write_h[slot%2][layer];
+          h_store[stored_bank][slot][layer] <= stored_h[slot%2][layer];
         end
         for (int symbol = 0; symbol < KtSymbols; symbol++) begin
-          y_store[write_bank][slot][symbol] <= write_y[slot%2][symbol];
+          y_store[stored_bank][slot][symbol] <= stored_y[slot%2][symbol];
         end
       end
     end
