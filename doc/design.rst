@@ -193,7 +193,7 @@ Each read manager keeps 16 bursts outstanding, one ID each, and splits requests 
 Ingress and Gram array
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The tile buffers have three slots of three banks each, 1,152 channel beats and 864 sample beats in all. A 64-antenna tile above 8 layers takes two channel banks, and its first bank is freed once its half has been streamed, so 1.5 such tiles are in flight. The Gram array buffers a whole subcarrier in two operand banks and spends every cycle on Lanes/B products, each summed over all antennas in a pipelined adder tree. Three result banks let rounding and output of one subcarrier overlap accumulation of the next. The result store is split into four parts of four columns, and each part has its own register for the write address, which is formed one cycle ahead from the token that the adder tree is about to finish. It takes 33 cycles per subcarrier at (64, 8), 41 at (32, 16) and 82 at (64, 16) with 256 lanes, every lane busy (``make test-gram``).
+The tile buffers have three slots of three banks each, 1,152 channel beats and 864 sample beats in all. A 64-antenna tile above 8 layers takes two channel banks, and its first bank is freed once its half has been streamed, so 1.5 such tiles are in flight. The Gram array buffers a whole subcarrier in two operand banks and spends every cycle on Lanes/B products, each summed over all antennas in a pipelined adder tree. Each beat of the link is registered before it is written into the banks, so that the handshake does not enable the banks in the cycle it is taken. Three result banks let rounding and output of one subcarrier overlap accumulation of the next. The result store is split into four parts of four columns, and each part has its own register for the write address, which is formed one cycle ahead from the token that the adder tree is about to finish. It takes 33 cycles per subcarrier at (64, 8), 41 at (32, 16) and 82 at (64, 16) with 256 lanes, every lane busy (``make test-gram``).
 
 Scheduler
 ~~~~~~~~~
