@@ -224,10 +224,10 @@ module kt_gram_array
 
   for (genvar node = 0; node < Level5; node++) begin : g_level5
     always_ff @(posedge clk) begin
-      level5_i[node] <= 38'(level3_i[4*node]) + 38'(level3_i[4*node+1]) + 38'(level3_i[4*node+2]) +
-          38'(level3_i[4*node+3]);
-      level5_q[node] <= 38'(level3_q[4*node]) + 38'(level3_q[4*node+1]) + 38'(level3_q[4*node+2]) +
-          38'(level3_q[4*node+3]);
+      level5_i[node] <= (38'(level3_i[4*node]) + 38'(level3_i[4*node+1]))
+          + (38'(level3_i[4*node+2]) + 38'(level3_i[4*node+3]));
+      level5_q[node] <= (38'(level3_q[4*node]) + 38'(level3_q[4*node+1]))
+          + (38'(level3_q[4*node+2]) + 38'(level3_q[4*node+3]));
     end
   end
 
