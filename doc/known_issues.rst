@@ -74,7 +74,7 @@ Setup slack of the synthesized netlist
      - Not reported by the full-design run. Alone the unit had -378.8 ps then, in the pass that writes Z, and has +83.5 ps since the changes below.
    * - ``u_gram``
      - -104.6 ps
-     - Not reported by the full-design run. Alone the unit has +168.0 ps, and its closest paths are the array products (below).
+     - Not reported by the full-design run. Alone the unit had +168.0 ps then and has +221.5 ps since the change below, with the array products as its closest paths.
    * - ``u_bp_sched``
      - -99.0 ps
      - Not reported by the full-design run. Alone the unit meets the clock.
@@ -96,9 +96,9 @@ Each unit below was also synthesized alone, with the command in its row. Such a 
      - +377 ps
      - Read address of a window bank from the Cholesky request reader.
    * - Gram array, ``make synth TOP=kt_gram_flat RTL_F=syn/kt_gram_flat.f``
-     - +168.0 ps
-     - +118 ps
-     - Products of the array lanes.
+     - +221.5 ps
+     - +52 ps
+     - Products of the array lanes. The latest path of the estimate is the level-5 adder of the antenna tree.
    * - Small-matrix engine, ``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``
      - +97.5 ps
      - +54 ps
@@ -120,7 +120,7 @@ Each unit below was also synthesized alone, with the command in its row. Such a 
      - +228 ps
      - Partial products of a lane.
 
-The estimate, not the netlist figure, decides how synthesis builds a path. Wherever its estimate still meets the clock it builds the smallest adder, a ripple chain, so the netlist figures are set by chains that the estimate accepts, and they move by 100 ps or more from run to run. In the step engine every rounding is now split into a stage that shifts and saturates and a stage that adds the rounding bit, P is added in two halves, operand selects are registered ahead of the multipliers, and every operand bit of a multiplier drives one multiplier. Over the seven unit runs of the step engine while these changes went in, the netlist figure went from -378.8 ps to +83.5 ps. The estimate ranged from +22 to +130 ps between runs that differed only in register copies, and in one of them the latest estimated path was the write of P into its 57 kbit of flops, at +28 ps. Each half of each P buffer is now written from a register copy of its own, and the last run has +106 ps. The small-matrix engine's lanes register two copies of their operands, and its Y RAM address needs no adder. The demapper's input register and the gain operands of the small-matrix engine load on every cycle, so the handshake from the unit before no longer enables several hundred flops. The demapper was not synthesized alone before this change. One change went into the substitution tail of the Cholesky core, the copies of r 2^k. A unit run with one shared r 2^k register gave -73.3 ps there, limited by the fan-out rather than by the adder. The full-design figures above predate these changes of the step engine, the small-matrix engine and the demapper. The full-design run was made before the IDFT, the transform pass, the precoder export and its taps joined ``kt_mud.f``, and the full design has not been synthesized with them. The IDFT, the transform pass and the precoder export were synthesized alone (see below), and the precoder taps not at all.
+The estimate, not the netlist figure, decides how synthesis builds a path. Wherever its estimate still meets the clock it builds the smallest adder, a ripple chain, so the netlist figures are set by chains that the estimate accepts, and they move by 100 ps or more from run to run. In the step engine every rounding is now split into a stage that shifts and saturates and a stage that adds the rounding bit, P is added in two halves, operand selects are registered ahead of the multipliers, and every operand bit of a multiplier drives one multiplier. Over the seven unit runs of the step engine while these changes went in, the netlist figure went from -378.8 ps to +83.5 ps. The estimate ranged from +22 to +130 ps between runs that differed only in register copies, and in one of them the latest estimated path was the write of P into its 57 kbit of flops, at +28 ps. Each half of each P buffer is now written from a register copy of its own, and the last run has +106 ps. The small-matrix engine's lanes register two copies of their operands, and its Y RAM address needs no adder. The demapper's input register and the gain operands of the small-matrix engine load on every cycle, so the handshake from the unit before no longer enables several hundred flops. The demapper was not synthesized alone before this change. The Gram array registers each beat of its link before writing it into its 115 kbit of operand banks, for the same reason, and its level-5 adder takes its four inputs as two pairs. Its estimate went from +118 ps to +3 ps with the first change alone, on the level-5 adder that it did not touch, and to +52 ps with both. One change went into the substitution tail of the Cholesky core, the copies of r 2^k. A unit run with one shared r 2^k register gave -73.3 ps there, limited by the fan-out rather than by the adder. The full-design figures above predate these changes of the step engine, the small-matrix engine and the demapper. The full-design run was made before the IDFT, the transform pass, the precoder export and its taps joined ``kt_mud.f``, and the full design has not been synthesized with them. The IDFT, the transform pass and the precoder export were synthesized alone (see below), and the precoder taps not at all.
 
 Weaknesses
 ----------
