@@ -21,7 +21,9 @@ module kt_sme_step_chk
     input logic                             rsp_last,
     input kt_cm18_t     [  KtMaxLayers-1:0] rsp_data,
     input logic         [              1:0] slot_full,
-    input logic         [              1:0] buf_busy
+    input logic         [              1:0] buf_busy,
+    input logic                             compute_active,  // sequencer out of idle
+    input logic                             z_write_to_compute  // pass write into the compute slot
 );
 
   localparam int Pending = 8;
@@ -181,6 +183,11 @@ module kt_sme_step_chk
 
   a_state_known :
   assert property (!$isunknown({slot_full, buf_busy}));
+
+  // A slot is marked full a cycle before its last row of Z is written, so
+  // that write must land while the sequencer still idles.
+  a_z_written_before_compute :
+  assert property (compute_active |-> !z_write_to_compute);
 
   // COVERAGE
   c_pass :
