@@ -86,19 +86,19 @@ Setup slack of the synthesized netlist
      - A slice product of the substitution tail, whose final adder synthesis builds as a ripple chain. This run predates the split products of the Cholesky core, which the unit run below measures.
    * - ``u_sme``
      - -164.9 ps
-     - Not reported by the full-design run, which lists its ten worst paths only, all in ``u_chol``. Alone the unit has -8.0 ps (below).
+     - Not reported by the full-design run, which lists its ten worst paths only, all in ``u_chol``. Alone the unit had -8.0 ps then and has +97.5 ps since the changes below.
    * - ``u_sme_step``
      - -128.7 ps
-     - Not reported by the full-design run. Alone the unit has -378.8 ps in the pass that writes Z (below).
+     - Not reported by the full-design run. Alone the unit had -378.8 ps then, in the pass that writes Z, and has +83.5 ps since the changes below.
    * - ``u_gram``
      - -104.6 ps
-     - Not reported by the full-design run.
+     - Not reported by the full-design run. Alone the unit had +168.0 ps then and has +221.5 ps since the change below, with the array products as its closest paths.
    * - ``u_bp_sched``
      - -99.0 ps
      - Not reported by the full-design run. Alone the unit meets the clock.
    * - ``u_demap``
      - -51.7 ps
-     - Not reported by the full-design run. A lane alone has 169 ps.
+     - Not reported by the full-design run. A lane alone has 169 ps, and the whole unit alone +150.3 ps after the change of its input register below.
 
 Each unit below was also synthesized alone, with the command in its row. Such a run has its own synthesis estimate, and the netlist figure is the worst slack of the unit timed with ideal clocks and unbuffered nets.
 
@@ -114,17 +114,17 @@ Each unit below was also synthesized alone, with the command in its row. Such a 
      - +377 ps
      - Read address of a window bank from the Cholesky request reader.
    * - Gram array, ``make synth TOP=kt_gram_flat RTL_F=syn/kt_gram_flat.f``
-     - +168.0 ps
-     - +118 ps
-     - Products of the array lanes.
+     - +221.5 ps
+     - +52 ps
+     - Products of the array lanes. The latest path of the estimate is the level-5 adder of the antenna tree.
    * - Small-matrix engine, ``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``
-     - -8.0 ps
-     - +90 ps
-     - Products of an equalization lane, from the X row read of the matrix buffer.
+     - +97.5 ps
+     - +54 ps
+     - The product of the noise term and the diagonal in the gain unit, which is shifted in the same stage. It is the latest path of the estimate too. The product has no stage of its own, because the early output of the gain, which releases a buffer at U = 1, would come a cycle later. The effect on the rate at U = 1 is read from the design and has not been simulated.
    * - Step engine, ``make synth TOP=kt_sme_step_flat RTL_F=syn/kt_sme_step_flat.f``
-     - -378.8 ps
-     - +4 ps
-     - Second stage of the pass that writes Z in approximate mode: the rounding shift of c_i, driven by a shift amount register with 44 loads, and an incrementer that synthesis builds as a ripple chain.
+     - +83.5 ps
+     - +106 ps
+     - Sum of the three chunk products of a term of F in the initializer, shifted by 2 (17 - qa_i).
    * - Cholesky core, ``make synth TOP=kt_chol_core RTL_F=syn/kt_chol_core.f PARAMS=Contexts=3``
      - +121.7 ps
      - +357 ps
@@ -133,10 +133,15 @@ Each unit below was also synthesized alone, with the command in its row. Such a 
      - +169.0 ps
      - +314 ps
      - The input port budget of the unit run. The partial products have 233 ps.
+   * - Demapper, ``make synth TOP=kt_demap_flat RTL_F=syn/kt_demap_flat.f``
+     - +150.3 ps
+     - +228 ps
+     - Partial products of a lane.
 
-The estimate, not the netlist figure, decides how synthesis builds a path. Wherever its estimate still meets the clock it builds the smallest adder, a ripple chain, so the netlist figure of the step engine is set by chains that the estimate accepts, and it moves by 100 ps or more from run to run. Two changes went into the pass of Z in the step engine, a second stage and a copy of each shift amount per component, and its best netlist figure over the unit runs is -376.0 ps. The full-design run was made before the IDFT, the transform pass, the precoder export and its taps joined ``kt_mud.f``, and the full design has not been synthesized with them. The IDFT, the transform pass and the precoder export were synthesized alone (see below), and the precoder taps not at all.
+The estimate, not the netlist figure, decides how synthesis builds a path. Wherever its estimate still meets the clock it builds the smallest adder, a ripple chain, so the netlist figures are set by chains that the estimate accepts, and they move by 100 ps or more from run to run. In the step engine every rounding is now split into a stage that shifts and saturates and a stage that adds the rounding bit, P is added in two halves, operand selects are registered ahead of the multipliers, and every operand bit of a multiplier drives one multiplier. Over the seven unit runs of the step engine while these changes went in, the netlist figure went from -378.8 ps to +83.5 ps. The estimate ranged from +22 to +130 ps between runs that differed only in register copies, and in one of them the latest estimated path was the write of P into its 57 kbit of flops, at +28 ps. Each half of each P buffer is now written from a register copy of its own, and the last run has +106 ps. The small-matrix engine's lanes register two copies of their operands, and its Y RAM address needs no adder. The demapper's input register and the gain operands of the small-matrix engine load on every cycle, so the handshake from the unit before no longer enables several hundred flops. The demapper was not synthesized alone before this change. The Gram array registers each beat of its link before writing it into its 115 kbit of operand banks, for the same reason, and its level-5 adder takes its four inputs as two pairs. Its estimate went from +118 ps to +3 ps with the first change alone, on the level-5 adder that it did not touch, and to +52 ps with both. The full-design figures above predate these changes of the step engine, the small-matrix engine, the Gram array, the demapper and the Cholesky core. The full-design run was made before the IDFT, the transform pass, the precoder export and its taps joined ``kt_mud.f``, and the full design has not been synthesized with them. The IDFT, the transform pass and the precoder export were synthesized alone (see below), and the precoder taps not at all.
 
 The Cholesky core no longer has such chains. Every wide product of its lanes and tails is split in both operands, so that no partial product has an operand wider than 17 bits (13 x 13 in the lanes, 17 x 9 in the factorization tail and 16 x 12 in the substitution tail), and each multiplier reads operand registers of its own: a copy of both MAC operands per complex partial product, four copies of r 2^k per lane, and a stage of copies of the reciprocal square root in the factorization tail. The pivot test and the normalization now share the first stage of the factorization tail, so both tail latencies and ``make test-chol_rate`` (20.7 and 70.9 cycles per inverse) are unchanged. Before these changes the same unit run gave -293.5 ps and +6 ps. The unit's area grows from 49,591 to 53,044 um^2 and its registers from 41,190 to 45,500. The worst netlist path now lies inside the shared reciprocal square root (``u_factor.u_rsqrt``), and the split products follow at +189.8 ps. A build of the same text with another seed of the synthesis order, run by hand outside make, gave +150.3 ps and +316 ps. The full design has not been synthesized with these changes.
+
 
 Weaknesses
 ----------

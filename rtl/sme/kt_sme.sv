@@ -17,11 +17,10 @@ module kt_sme
   localparam int LayersW = KtLayerW + 1;  // U, 1 to 16
   localparam int RowW = $bits(kt_cm18_t) * KtMaxLayers;
   localparam int XDepth = Buffers * Groups;
-  localparam int YDepth = Buffers * KtSymbols;
-  localparam int YAddrW = $clog2(YDepth);
+  localparam int YDepth = Buffers << KtSymbolW;  // buffer and symbol form the address
   localparam int XShiftW = 7;
   localparam int PendingW = $clog2(KtMaxLayers + 1);
-  localparam int LaneLatency = 6;
+  localparam int LaneLatency = 7;
   // Beats are issued only against free FIFO space, so the datapath never
   // stalls. The depth covers the RAM read, the lanes and the credit loop.
   localparam int ReDepth = LaneLatency + 4;
@@ -154,10 +153,10 @@ module kt_sme
   ) u_y_ram (
       .clk    (clk),
       .rd_en  (issue),
-      .rd_addr(YAddrW'(comp_sel ? KtSymbols : 0) + YAddrW'(symbol)),
+      .rd_addr({comp_sel, symbol}),
       .rd_data(y_row),
       .wr_en  (y_write),
-      .wr_addr(YAddrW'(load_sel ? KtSymbols : 0) + YAddrW'(mat.row)),
+      .wr_addr({load_sel, KtSymbolW'(mat.row)}),
       .wr_data(row_masked)
   );
 
@@ -204,24 +203,24 @@ module kt_sme
     end
   end
 
+  // The operands load on every cycle, so the handshake is not their
+  // enable. gain_in_valid marks the cycles the gain takes.
   always_ff @(posedge clk) begin
-    if (x_write) begin
-      gain_in_sel <= load_sel;
-      gain_in_layer <= mat.row;
-      gain_in_diag <= mat.data[mat.row].i;
-      gain_in_noise <= row_info.gram.noise[mat.row];
-      gain_in_noise_exp <= row_info.gram.noise_exp[mat.row];
-      gain_in_loaded <= row_info.loaded;
-      gain_in_failed <= row_info.failed;
-      gain_in_step_err <= row_info.step_err;
-      gain_in_inv_exp <= row_info.inv_exp;
-      gain_in_layer_exp <= row_info.gram.layer_exp[mat.row];
-      gain_in_exp_h <= row_info.gram.flags.exp_h;
-      gain_in_exp_y <= row_info.gram.flags.exp_y;
-      gain_in_mf_exp <= row_info.gram.mf_exp;
-      gain_in_modulation <= kt_mod_e'(ctx.ctx[row_tag].modulation[mat.row]);
-      gain_in_llr_scale <= ctx.ctx[row_tag].llr_scale;
-    end
+    gain_in_sel <= load_sel;
+    gain_in_layer <= mat.row;
+    gain_in_diag <= mat.data[mat.row].i;
+    gain_in_noise <= row_info.gram.noise[mat.row];
+    gain_in_noise_exp <= row_info.gram.noise_exp[mat.row];
+    gain_in_loaded <= row_info.loaded;
+    gain_in_failed <= row_info.failed;
+    gain_in_step_err <= row_info.step_err;
+    gain_in_inv_exp <= row_info.inv_exp;
+    gain_in_layer_exp <= row_info.gram.layer_exp[mat.row];
+    gain_in_exp_h <= row_info.gram.flags.exp_h;
+    gain_in_exp_y <= row_info.gram.flags.exp_y;
+    gain_in_mf_exp <= row_info.gram.mf_exp;
+    gain_in_modulation <= kt_mod_e'(ctx.ctx[row_tag].modulation[mat.row]);
+    gain_in_llr_scale <= ctx.ctx[row_tag].llr_scale;
   end
 
   kt_sme_gain u_gain (

@@ -90,14 +90,12 @@ module kt_sme_step
   seq_state_e seq_state;
   logic comp_slot;
   logic comp_buf;
-  logic [CountW-1:0] row_pos;
-  logic [CountW-1:0] col_pos;
   logic [KtTermsW-1:0] term;
   logic [CountW-1:0] rows_done;  // complete rows of R'
   logic [CountW-1:0] pass_row;
   logic [1:0] pass_wait;
   logic [BitsW-1:0] pass_bits;
-  logic [4:0] comp_layers;
+  logic [4:0] comp_layers;  // of the request in compute, from its start
   logic [KtTermsW-1:0] comp_terms;
   logic start;
   logic issue;
@@ -105,8 +103,6 @@ module kt_sme_step
   logic [KtLayerW-1:0] lane_row[Lanes];
   logic [KtLayerW-1:0] lane_col[Lanes];
   logic [Lanes-1:0] lane_ok;
-  logic [CountW-1:0] next_row;
-  logic [CountW-1:0] next_col;
   logic [CountW-1:0] need_row;
 
   // events into the records
@@ -124,36 +120,65 @@ module kt_sme_step
   logic free_event;
   logic out_buf;
 
-  assign comp_layers = buf_info[comp_buf].layers;
-  assign comp_terms = buf_info[comp_buf].terms;
   assign start = seq_state == SeqIdle && slot_full[comp_slot] && !buf_busy[comp_buf];
 
+  // GROUPS OF FOUR ENTRIES
   // Four entries per cycle, row by row: every (i, j) of T, or i <= j of P.
-  always_comb begin
+  // The group in issue is kept in registers, and the next one is planned
+  // from it, so the entry indices reach the operand reads straight from
+  // flops.
+  typedef struct packed {
+    logic [Lanes-1:0][KtLayerW-1:0] row;
+    logic [Lanes-1:0][KtLayerW-1:0] col;
+    logic [Lanes-1:0]               ok;
+    logic [CountW-1:0]              need_row;  // row of the last entry
+    logic [CountW-1:0]              next_row;  // first entry of the next group
+    logic [CountW-1:0]              next_col;
+    logic                           first;
+    logic                           last;
+  } group_t;
+
+  function automatic group_t plan_group(logic [CountW-1:0] row, logic [CountW-1:0] col,
+                                        logic [4:0] layers, logic residual);
+    group_t plan;
     logic [CountW-1:0] r;
     logic [CountW-1:0] c;
-    r = row_pos;
-    c = col_pos;
-    need_row = '0;
+    plan = '0;
+    plan.first = row == '0 && col == '0;
+    r = row;
+    c = col;
     for (int l = 0; l < Lanes; l++) begin
-      lane_row[l] = r[KtLayerW-1:0];
-      lane_col[l] = c[KtLayerW-1:0];
-      lane_ok[l] = r < CountW'(comp_layers);
-      if (lane_ok[l]) begin
-        need_row = r;
-        if (c + 1'b1 == CountW'(comp_layers)) begin
+      plan.row[l] = r[KtLayerW-1:0];
+      plan.col[l] = c[KtLayerW-1:0];
+      plan.ok[l] = r < CountW'(layers);
+      if (plan.ok[l]) begin
+        plan.need_row = r;
+        if (c + 1'b1 == CountW'(layers)) begin
           r = r + 1'b1;
-          c = (seq_state == SeqResidual) ? '0 : r;
+          c = residual ? '0 : r;
         end else begin
           c = c + 1'b1;
         end
       end
     end
-    next_row = r;
-    next_col = c;
+    plan.next_row = r;
+    plan.next_col = c;
+    plan.last = r >= CountW'(layers);
+    return plan;
+  endfunction
+
+  group_t group;
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      lane_row[l] = group.row[l];
+      lane_col[l] = group.col[l];
+    end
   end
 
-  assign group_last = next_row >= CountW'(comp_layers);
+  assign lane_ok = group.ok;
+  assign need_row = group.need_row;
+  assign group_last = group.last;
   assign issue = seq_state == SeqResidual
       || (seq_state == SeqTerm && (term != KtTermsW'(1) || need_row < rows_done));
   assign release_valid = seq_state == SeqTerm && issue && group_last && term == comp_terms;
@@ -164,8 +189,9 @@ module kt_sme_step
       seq_state <= SeqIdle;
       comp_slot <= 1'b0;
       comp_buf <= 1'b0;
-      row_pos <= '0;
-      col_pos <= '0;
+      comp_layers <= '0;
+      comp_terms <= '0;
+      group <= '0;
       term <= KtTermsW'(1);
       pass_row <= '0;
       pass_wait <= '0;
@@ -174,24 +200,22 @@ module kt_sme_step
         SeqIdle: begin
           if (start) begin
             seq_state <= SeqResidual;
-            row_pos <= '0;
-            col_pos <= '0;
+            comp_layers <= slot_info[comp_slot].layers;
+            comp_terms <= slot_info[comp_slot].terms;
+            group <= plan_group('0, '0, slot_info[comp_slot].layers, 1'b1);
           end
         end
         SeqResidual: begin
-          row_pos <= next_row;
-          col_pos <= next_col;
+          group <= plan_group(group.next_row, group.next_col, comp_layers, 1'b1);
           if (group_last) begin
             seq_state <= SeqTerm;
-            row_pos <= '0;
-            col_pos <= '0;
+            group <= plan_group('0, '0, comp_layers, 1'b0);
             term <= KtTermsW'(1);
           end
         end
         SeqTerm: begin
           if (issue) begin
-            row_pos <= next_row;
-            col_pos <= next_col;
+            group <= plan_group(group.next_row, group.next_col, comp_layers, 1'b0);
             if (group_last && term == comp_terms) begin
               seq_state <= SeqIdle;
               comp_slot <= !comp_slot;
@@ -219,8 +243,7 @@ module kt_sme_step
           if (pass_wait == 2'(PassLatency - 1)) begin
             seq_state <= SeqTerm;
             term <= term + 1'b1;
-            row_pos <= '0;
-            col_pos <= '0;
+            group <= plan_group('0, '0, comp_layers, 1'b0);
           end
         end
         default: seq_state <= SeqIdle;
@@ -231,7 +254,9 @@ module kt_sme_step
   // OPERANDS
   // Entries at and above U are zero on both sides of every dot product,
   // so rows left from an earlier request never count.
-  kt_row_t op_a[Lanes];
+  // a is registered four times, so that each bit of a drives one product
+  // of the dot product lane.
+  (* keep *) kt_row_t op_a[Lanes][4];
   kt_row_t op_b[Lanes];
   meta_t meta[DotLatency+1];
   logic meta_valid[DotLatency+1];
@@ -267,7 +292,9 @@ module kt_sme_step
           a_value = r_mat[lane_row[l]][k];
           b_value = (term == KtTermsW'(1)) ? z_mat[comp_slot][k][lane_col[l]] : w_mat[k][lane_col[l]];
         end
-        op_a[l][k] <= layer_mask[k] ? a_value : '0;
+        for (int c = 0; c < 4; c++) begin
+          op_a[l][c][k] <= layer_mask[k] ? a_value : '0;
+        end
         op_b[l][k] <= layer_mask[k] ? b_value : '0;
       end
     end
@@ -285,7 +312,7 @@ module kt_sme_step
     end
     meta[0].residual <= seq_state == SeqResidual;
     meta[0].buffer <= comp_buf;
-    meta[0].first <= row_pos == '0 && col_pos == '0;
+    meta[0].first <= group.first;
     meta[0].last <= group_last;
     meta[0].final_term <= term == comp_terms;
     meta[0].layers <= comp_layers;
@@ -320,13 +347,121 @@ module kt_sme_step
     );
   end
 
-  // STAGE 1 ROUNDING OF T AND THE Z TERM
-  // T is rounded by -ze. For P the Z term is rnd(Z_ij, we - ze - 17).
+  // Z TERM OF P
+  // rnd(Z_ij, we - ze - 17) needs no dot product, so it is shifted beside
+  // the last stage of the dot products. Its rounding bit enters the low
+  // half of P as the carry in.
+  typedef struct packed {
+    logic signed [PW-1:0] value;
+    logic                 up;
+  } z_part_t;
+
+  z_part_t z_part_i[Lanes];
+  z_part_t z_part_q[Lanes];
+
+  function automatic z_part_t shift_z(logic signed [KtMantW-1:0] value, int shift);
+    z_part_t part;
+    logic signed [PW-1:0] moved;
+    part = '0;
+    if (shift <= 0) begin
+      part.value = PW'(value) <<< (-shift);
+    end else if (shift <= KtMantW) begin
+      moved = PW'(value) >>> (shift - 1);
+      part.up = moved[0];
+      part.value = moved >>> 1;
+    end
+    return part;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < Lanes; l++) begin
+      z_part_i[l] <= shift_z(meta[DotLatency-1].z_value[l].i, int'(meta[DotLatency-1].shift));
+      z_part_q[l] <= shift_z(meta[DotLatency-1].z_value[l].q, int'(meta[DotLatency-1].shift));
+    end
+  end
+
+  // STAGE 1 SHIFT OF T AND THE LOW HALF OF P
+  // T is rounded by -ze, and I - T saturates to R'. The shift keeps the
+  // rounding bit apart and only the low bits of a value that can still
+  // land inside the range, so the next stage adds no more than 21 bits.
+  // P = rnd(Z_ij) + the dot product is added in two halves over two
+  // stages, the carry between them registered.
+  localparam int LowPW = PW / 2;
+  localparam int HighPW = PW - LowPW;
+  localparam int TW = KtMantW + 1;
+  localparam int IdentW = TW + 2;
+
+  typedef struct packed {
+    logic                 above;  // at or past 2^18
+    logic                 below;  // below -2^18
+    logic                 up;
+    logic signed [TW-1:0] value;
+  } t_part_t;
+
+  typedef struct packed {
+    logic [LowPW:0]           low;  // with the carry out
+    logic signed [HighPW-1:0] z_high;
+    logic signed [HighPW-1:0] dot_high;
+  } p_half_t;
+
+  function automatic t_part_t shift_t(wide_t value, int shift);
+    t_part_t part;
+    wide_t moved;
+    part = '0;
+    moved = '0;
+    if (shift <= 0) begin
+      moved = value <<< (-shift);
+    end else if (shift < WideW) begin
+      moved = value >>> (shift - 1);
+      part.up = moved[0];
+      moved = moved >>> 1;
+    end
+    part.above = !moved[WideW-1] && moved[WideW-2:TW-1] != '0;
+    part.below = moved[WideW-1] && !(&moved[WideW-2:TW-1]);
+    part.value = moved[TW-1:0];
+    return part;
+  endfunction
+
+  // 2^17 on the diagonal, less the rounded T, and whether it left the range
+  function automatic logic [KtMantW:0] finish_t(t_part_t part, logic diagonal);
+    logic signed [IdentW-1:0] difference;
+    logic signed [KtMantW-1:0] result;
+    logic outside;
+    difference = (diagonal ? IdentW'(1 << 17) : '0) - IdentW'(part.value) - IdentW'(part.up);
+    outside = part.above || part.below || difference > IdentW'(MantMax) || difference < -IdentW'(MantMax);
+    if (part.above || (!part.below && difference < -IdentW'(MantMax))) begin
+      result = -KtMantW'(MantMax);
+    end else if (part.below || difference > IdentW'(MantMax)) begin
+      result = KtMantW'(MantMax);
+    end else begin
+      result = KtMantW'(difference);
+    end
+    return {outside, result};
+  endfunction
+
+  function automatic p_half_t add_low(z_part_t z_value, logic signed [DotW-1:0] dot_value);
+    p_half_t half;
+    logic signed [PW-1:0] dot_wide;
+    dot_wide = PW'(dot_value);
+    half.low = (LowPW + 1)'(z_value.value[LowPW-1:0]) + (LowPW + 1)'(dot_wide[LowPW-1:0])
+        + (LowPW + 1)'(z_value.up);
+    half.z_high = z_value.value[PW-1:LowPW];
+    half.dot_high = dot_wide[PW-1:LowPW];
+    return half;
+  endfunction
+
+  function automatic logic signed [PW-1:0] add_high(p_half_t half);
+    logic signed [HighPW-1:0] high;
+    high = half.z_high + half.dot_high + HighPW'(half.low[LowPW]);
+    return {high, half.low[LowPW-1:0]};
+  endfunction
+
   meta_t meta1;
   logic valid1;
-  wide_t round1_i[Lanes];
-  wide_t round1_q[Lanes];
-  kt_cdot_t sum1[Lanes];
+  t_part_t t_part_i[Lanes];
+  t_part_t t_part_q[Lanes];
+  p_half_t half1_i[Lanes];
+  p_half_t half1_q[Lanes];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -341,19 +476,15 @@ module kt_sme_step
     int amount;
     m = meta[DotLatency];
     amount = int'(m.shift);
-    if (m.residual && amount < -RowShiftMax) begin
+    if (amount < -RowShiftMax) begin
       amount = -RowShiftMax;
     end
     meta1 <= m;
     for (int l = 0; l < Lanes; l++) begin
-      if (m.residual) begin
-        round1_i[l] <= round_shift(wide_t'(dot_sum[l].i), amount);
-        round1_q[l] <= round_shift(wide_t'(dot_sum[l].q), amount);
-      end else begin
-        round1_i[l] <= round_shift(wide_t'(m.z_value[l].i), amount);
-        round1_q[l] <= round_shift(wide_t'(m.z_value[l].q), amount);
-      end
-      sum1[l] <= dot_sum[l];
+      t_part_i[l] <= shift_t(wide_t'(dot_sum[l].i), amount);
+      t_part_q[l] <= shift_t(wide_t'(dot_sum[l].q), amount);
+      half1_i[l] <= add_low(z_part_i[l], dot_sum[l].i);
+      half1_q[l] <= add_low(z_part_q[l], dot_sum[l].q);
     end
   end
 
@@ -363,18 +494,17 @@ module kt_sme_step
   kt_cm18_t residual2[Lanes];
   kt_cp_t p2[Lanes];
   logic [Lanes-1:0] out_of_range;
-  wide_t ident_i[Lanes];
-  wide_t ident_q[Lanes];
-  kt_cp_t p_value[Lanes];
+  kt_cm18_t ident[Lanes];
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      ident_i[l] = ((meta1.row[l] == meta1.col[l]) ? wide_t'(1 << 17) : '0) - round1_i[l];
-      ident_q[l] = -round1_q[l];
-      out_of_range[l] = meta1.ok[l] && (ident_i[l] > wide_t'(MantMax) || ident_i[l] < -wide_t'(MantMax)
-          || ident_q[l] > wide_t'(MantMax) || ident_q[l] < -wide_t'(MantMax));
-      p_value[l].i = PW'(round1_i[l]) + PW'(sum1[l].i);
-      p_value[l].q = PW'(round1_q[l]) + PW'(sum1[l].q);
+      logic [KtMantW:0] finished_i;
+      logic [KtMantW:0] finished_q;
+      finished_i = finish_t(t_part_i[l], meta1.row[l] == meta1.col[l]);
+      finished_q = finish_t(t_part_q[l], 1'b0);
+      ident[l].i = finished_i[KtMantW-1:0];
+      ident[l].q = finished_q[KtMantW-1:0];
+      out_of_range[l] = meta1.ok[l] && (finished_i[KtMantW] || finished_q[KtMantW]);
     end
   end
 
@@ -392,9 +522,9 @@ module kt_sme_step
   always_ff @(posedge clk) begin
     meta2 <= meta1;
     for (int l = 0; l < Lanes; l++) begin
-      residual2[l].i <= sat_mant(ident_i[l]);
-      residual2[l].q <= sat_mant(ident_q[l]);
-      p2[l] <= p_value[l];
+      residual2[l] <= ident[l];
+      p2[l].i <= add_high(half1_i[l]);
+      p2[l].q <= add_high(half1_q[l]);
     end
   end
 
@@ -402,15 +532,62 @@ module kt_sme_step
     if (valid1 && meta1.residual) begin
       for (int l = 0; l < Lanes; l++) begin
         if (meta1.ok[l]) begin
-          r_mat[meta1.row[l]][meta1.col[l]].i <= sat_mant(ident_i[l]);
-          r_mat[meta1.row[l]][meta1.col[l]].q <= sat_mant(ident_q[l]);
+          r_mat[meta1.row[l]][meta1.col[l]] <= ident[l];
         end
       end
     end
-    if (valid1 && !meta1.residual) begin
-      for (int l = 0; l < Lanes; l++) begin
-        if (meta1.ok[l]) begin
-          p_mat[meta1.buffer][meta1.row[l]][meta1.col[l]] <= p_value[l];
+  end
+
+  // P WRITE
+  // P is written from registers a stage after R', because each entry of P
+  // loads every lane. Each half of each buffer has a register copy of its
+  // own, so that no register bit drives all 512 entries.
+  localparam int Halves = 2;
+
+  typedef struct packed {
+    logic [Lanes-1:0][KtLayerW-2:0] row;  // within the half
+    logic [Lanes-1:0][KtLayerW-1:0] col;
+    kt_cp_t [Lanes-1:0]             data;
+  } p_write_t;
+
+  logic [Buffers-1:0][Halves-1:0][Lanes-1:0] p_hit;  // lane l writes into the half
+  (* keep *) p_write_t p_write[Buffers][Halves];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p_hit <= '0;
+    end else begin
+      for (int b = 0; b < Buffers; b++) begin
+        for (int h = 0; h < Halves; h++) begin
+          for (int l = 0; l < Lanes; l++) begin
+            p_hit[b][h][l] <= valid1 && !meta1.residual && meta1.ok[l] && meta1.buffer == 1'(b)
+                && meta1.row[l][KtLayerW-1] == 1'(h);
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < Buffers; b++) begin
+      for (int h = 0; h < Halves; h++) begin
+        for (int l = 0; l < Lanes; l++) begin
+          p_write[b][h].row[l] <= meta1.row[l][KtLayerW-2:0];
+          p_write[b][h].col[l] <= meta1.col[l];
+          p_write[b][h].data[l].i <= add_high(half1_i[l]);
+          p_write[b][h].data[l].q <= add_high(half1_q[l]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < Buffers; b++) begin
+      for (int h = 0; h < Halves; h++) begin
+        for (int l = 0; l < Lanes; l++) begin
+          if (p_hit[b][h][l]) begin
+            p_mat[b][{1'(h), p_write[b][h].row[l]}][p_write[b][h].col[l]] <= p_write[b][h].data[l];
+          end
         end
       end
     end
@@ -435,7 +612,9 @@ module kt_sme_step
   // STAGE 3 L OF A TERM
   meta_t meta3;
   logic valid3;
-  logic [BitsW-1:0] bits3[Lanes][2];
+  // The largest nbits over the group is nbits of the OR of the folded
+  // components, so the stage keeps one OR word instead of eight counts.
+  logic [PW-1:0] folded3;
   logic [Lanes-1:0] nonzero3;
 
   always_ff @(posedge clk) begin
@@ -447,12 +626,17 @@ module kt_sme_step
   end
 
   always_ff @(posedge clk) begin
+    logic [PW-1:0] folded;
     meta3 <= meta2;
+    folded = '0;
     for (int l = 0; l < Lanes; l++) begin
-      bits3[l][0] <= fold_bits(wide_t'(p2[l].i));
-      bits3[l][1] <= fold_bits(wide_t'(p2[l].q));
+      if (meta2.ok[l]) begin
+        folded |= p2[l].i[PW-1] ? ~p2[l].i : p2[l].i;
+        folded |= p2[l].q[PW-1] ? ~p2[l].q : p2[l].q;
+      end
       nonzero3[l] <= meta2.ok[l] && (p2[l].i != '0 || p2[l].q != '0);
     end
+    folded3 <= folded;
   end
 
   logic [BitsW-1:0] group_bits;
@@ -463,11 +647,9 @@ module kt_sme_step
 
   always_comb begin
     group_bits = '0;
-    for (int l = 0; l < Lanes; l++) begin
-      for (int c = 0; c < 2; c++) begin
-        if (meta3.ok[l] && bits3[l][c] > group_bits) begin
-          group_bits = bits3[l][c];
-        end
+    for (int b = 0; b < PW; b++) begin
+      if (folded3[b]) begin
+        group_bits = BitsW'(b + 1);
       end
     end
   end
@@ -542,18 +724,18 @@ module kt_sme_step
   // HERMITIAN ROWS OF P
   // Row i takes P_ij for j >= i and conj(W_ji) below the diagonal, where the
   // conjugate is taken after the rounding, as the triangle above was rounded.
-  function automatic kt_row_t round_row(kt_cp_t raw[Layers], logic [KtLayerW-1:0] row,
-                                        logic [BitsW-1:0] bits, logic [4:0] layers);
-    kt_row_t result;
+  // A row is rounded in two stages, the shift here and the increment of
+  // sum_row in the next.
+  function automatic kt_part_row_t round_row(kt_cp_t raw[Layers], logic [KtLayerW-1:0] row,
+                                             logic [BitsW-1:0] bits, logic [4:0] layers);
+    kt_part_row_t result;
     int shift;
     shift = int'(bits) - 17;
     for (int j = 0; j < Layers; j++) begin
-      result[j].i = sat_mant(round_shift(wide_t'(raw[j].i), shift));
-      result[j].q = sat_mant(round_shift(wide_t'(raw[j].q), shift));
+      result[j].i = round_part(wide_t'(raw[j].i), shift);
+      result[j].q = flip_part(round_part(wide_t'(raw[j].q), shift), j < int'(row));
       if (j == int'(row)) begin
         result[j].q = '0;
-      end else if (j < int'(row)) begin
-        result[j].q = -result[j].q;
       end
       if (j >= int'(layers)) begin
         result[j] = '0;
@@ -576,6 +758,20 @@ module kt_sme_step
     end
   end
 
+  // The last row lands in W two cycles after it is read, a cycle ahead of
+  // the first read of the next term.
+  logic pass_part_valid;
+  logic [KtLayerW-1:0] pass_part_index;
+  kt_part_row_t pass_part;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_part_valid <= 1'b0;
+    end else begin
+      pass_part_valid <= pass_valid;
+    end
+  end
+
   always_ff @(posedge clk) begin
     pass_index <= pass_row[KtLayerW-1:0];
     pass_shift_bits <= pass_bits;
@@ -583,8 +779,10 @@ module kt_sme_step
       pass_raw[j] <= (j >= int'(pass_row)) ? p_mat[comp_buf][pass_row[KtLayerW-1:0]][j]
                                            : p_mat[comp_buf][j][pass_row[KtLayerW-1:0]];
     end
-    if (pass_valid) begin
-      w_mat[pass_index] <= round_row(pass_raw, pass_index, pass_shift_bits, comp_layers);
+    pass_part_index <= pass_index;
+    pass_part <= round_row(pass_raw, pass_index, pass_shift_bits, comp_layers);
+    if (pass_part_valid) begin
+      w_mat[pass_part_index] <= sum_row(pass_part);
     end
   end
 
@@ -721,22 +919,46 @@ module kt_sme_step
     end
   end
 
-  // rounding stage, onto the link
+  // rounding stage
+  logic part_valid;
+  logic part_last;
+  logic [KtLayerW-1:0] part_row;
+  kt_step_rsp_t part_info;
+  logic [5:0] part_slot;
+  kt_part_row_t part_data;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rsp.valid <= 1'b0;
+      part_valid <= 1'b0;
     end else begin
-      rsp.valid <= read_valid;
+      part_valid <= read_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    rsp.info <= read_info;
-    rsp.slot <= read_slot;
+    part_info <= read_info;
+    part_slot <= read_slot;
+    part_row <= read_row;
+    part_last <= read_last;
+    part_data <= read_pass ? round_row(read_raw, read_row, read_bits, read_layers) : '0;
+  end
+
+  // increment stage, onto the link
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp.valid <= 1'b0;
+    end else begin
+      rsp.valid <= part_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rsp.info <= part_info;
+    rsp.slot <= part_slot;
     rsp.is_mf <= 1'b0;
-    rsp.row <= read_row;
-    rsp.last <= read_last;
-    rsp.data <= read_pass ? round_row(read_raw, read_row, read_bits, read_layers) : '0;
+    rsp.row <= part_row;
+    rsp.last <= part_last;
+    rsp.data <= sum_row(part_data);
   end
 
   // fields of the shared records that some stages do not need

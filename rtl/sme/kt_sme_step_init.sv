@@ -69,32 +69,54 @@ module kt_sme_step_init
   endfunction
 
   // ROWS
-  // One row of A' per cycle: squares, weighted terms, two sums. The
-  // diagonal's reciprocal runs beside them and lands one cycle later.
+  // One row of A' per cycle: the row is taken, then squares, weighted
+  // terms, two sums. The diagonal's reciprocal runs beside them and lands
+  // one cycle later.
   logic feed_valid;
   logic [KtLayerW-1:0] feed_layer;
   logic [KtMantW-2:0] diag;
+  logic row_taken;
+  logic [KtLayerW-1:0] taken_layer;
+  logic [KtMantW-2:0] taken_diag;
   logic [QW-1:0] diag_bits;
+  kt_row_t taken_row;
 
   assign feed_valid = state == InitRows && feed < CountW'(layers);
   assign feed_layer = feed[KtLayerW-1:0];
   assign diag = (a_rows[feed_layer][feed_layer].i < KtMantW'(DiagMin)) ? (KtMantW - 1)'(DiagMin)
                                                                       : a_rows[feed_layer][feed_layer].i[KtMantW-2:0];
-  assign diag_bits = count_bits(FW'(diag));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_taken <= 1'b0;
+    end else begin
+      row_taken <= feed_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    taken_layer <= feed_layer;
+    taken_diag <= diag;
+    for (int j = 0; j < Layers; j++) begin
+      kt_cm18_t entry;
+      entry = (j < int'(layers)) ? a_rows[feed_layer][j] : '0;
+      if (j == int'(feed_layer)) begin
+        entry.q = '0;
+      end
+      taken_row[j] <= entry;
+    end
+  end
+
+  assign diag_bits = count_bits(FW'(taken_diag));
 
   logic [SquareW:0] square1[Layers];
   logic signed [Layers-1:0][VW-1:0] weight1;
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < Layers; j++) begin
-      kt_cm18_t entry;
-      entry = a_rows[feed_layer][j];
-      if (j == int'(feed_layer)) begin
-        entry.q = '0;
-      end
-      square1[j] <= (j < int'(layers)) ? (SquareW + 1)'(SquareW'(entry.i * entry.i))
-          + (SquareW + 1)'(SquareW'(entry.q * entry.q)) : '0;
-      weight1[j] <= 2 * (VW'(layer_exp[j]) - VW'(layer_exp[feed_layer])) - VW'(10);
+      square1[j] <= (SquareW + 1)'(SquareW'(taken_row[j].i * taken_row[j].i))
+          + (SquareW + 1)'(SquareW'(taken_row[j].q * taken_row[j].q));
+      weight1[j] <= 2 * (VW'(layer_exp[j]) - VW'(layer_exp[taken_layer])) - VW'(10);
     end
   end
 
@@ -194,9 +216,9 @@ module kt_sme_step_init
       .clk      (clk),
       .rst_n    (rst_n),
       .en       (1'b1),
-      .in_valid (feed_valid),
-      .in_tag   ({feed_layer, diag_bits}),
-      .in_data  (normalize(FW'(diag), diag_bits)),
+      .in_valid (row_taken),
+      .in_tag   ({taken_layer, diag_bits}),
+      .in_data  (normalize(FW'(taken_diag), diag_bits)),
       .out_valid(ra_valid),
       .out_tag  (ra_tag),
       .out_data (ra)
@@ -238,7 +260,7 @@ module kt_sme_step_init
   end
 
   logic f2;
-  logic [UW-1:0] u2;
+  (* keep *) logic [UW-1:0] u2[3];  // one copy per chunk product
   logic [SW-1:0] s_f2;
   logic [QW-1:0] qa_f2;
 
@@ -248,7 +270,9 @@ module kt_sme_step_init
     end else begin
       f2 <= f1;
     end
-    u2 <= UW'((ra_square1 + (2 * RecipW)'(1 << 17)) >> 18);
+    for (int k = 0; k < 3; k++) begin
+      u2[k] <= UW'((ra_square1 + (2 * RecipW)'(1 << 17)) >> 18);
+    end
     s_f2 <= s_f1;
     qa_f2 <= qa_f1;
   end
@@ -267,7 +291,7 @@ module kt_sme_step_init
       f3 <= f2;
     end
     for (int k = 0; k < 3; k++) begin
-      chunk3[k] <= (ChunkW + UW)'(s_chunks[k*ChunkW+:ChunkW]) * (ChunkW + UW)'(u2);
+      chunk3[k] <= (ChunkW + UW)'(s_chunks[k*ChunkW+:ChunkW]) * (ChunkW + UW)'(u2[k]);
     end
     qa_f3 <= qa_f2;
   end
@@ -285,13 +309,29 @@ module kt_sme_step_init
         << (2 * (17 - int'(qa_f3)));
   end
 
+  // F is accumulated in two halves. The carry out of the low half enters
+  // the high half a cycle later, and the last one has landed a cycle after
+  // the last term.
+  localparam int NormLowW = FW / 2;
+  localparam int NormHighW = FW - NormLowW;
+
   logic [FW-1:0] norm_f;
+  logic [NormLowW-1:0] norm_low;
+  logic [NormHighW-1:0] norm_high;
+  logic norm_carry;
+  logic [FW-1:0] norm_term;
+
+  assign norm_term = f4 ? product4 : '0;
+  assign norm_f = {norm_high, norm_low};
 
   always_ff @(posedge clk) begin
     if (start) begin
-      norm_f <= '0;
-    end else if (f4) begin
-      norm_f <= norm_f + product4;
+      norm_low <= '0;
+      norm_high <= '0;
+      norm_carry <= 1'b0;
+    end else begin
+      {norm_carry, norm_low} <= (NormLowW + 1)'(norm_low) + (NormLowW + 1)'(norm_term[NormLowW-1:0]);
+      norm_high <= norm_high + norm_term[FW-1:NormLowW] + NormHighW'(norm_carry);
     end
   end
 
@@ -306,11 +346,12 @@ module kt_sme_step_init
   end
 
   // reciprocal of F
-  // The bit count and the normalization of F take a stage each, so the
-  // reciprocal starts two cycles after the last term has been added.
+  // The last carry, the bit count and the normalization of F take a stage
+  // each, so the reciprocal starts three cycles after the last term has
+  // been added.
   logic norm_ready;
   logic norm_issued;
-  logic [1:0] norm_settled;
+  logic [2:0] norm_settled;
   logic [QW-1:0] norm_bits;
   logic [QW-1:0] norm_tag;
   logic [RecipW-1:0] norm_operand;
@@ -324,7 +365,7 @@ module kt_sme_step_init
     if (!rst_n) begin
       norm_settled <= '0;
     end else begin
-      norm_settled <= {norm_settled[0], state == InitNorm && summed == CountW'(layers)};
+      norm_settled <= {norm_settled[1:0], state == InitNorm && summed == CountW'(layers)};
     end
   end
 
@@ -334,7 +375,7 @@ module kt_sme_step_init
     norm_operand <= normalize(norm_f, norm_bits);
   end
 
-  assign norm_ready = state == InitNorm && norm_settled[1] && !norm_issued;
+  assign norm_ready = state == InitNorm && norm_settled[2] && !norm_issued;
 
   kt_recip #(
       .TAG_WIDTH(QW)
@@ -407,9 +448,21 @@ module kt_sme_step_init
       .out_data (gs)
   );
 
+  // The operands of the entry product are selected a stage ahead of it.
+  // For alpha^opt the factor U goes into gF first, which is ready long
+  // before the first entry, so c_i takes one product only.
+  localparam int FactorW = RecipW + 5;
+
+  logic [FactorW-1:0] gf_scaled;
+
+  always_ff @(posedge clk) begin
+    gf_scaled <= FactorW'(gf) * FactorW'(layers);
+  end
+
   logic e1;
   logic [KtLayerW-1:0] layer_e1;
-  logic [2*RecipW-1:0] product_e1;
+  logic [FactorW-1:0] factor_e1;
+  logic [RecipW-1:0] recip_e1;
   logic signed [VW-1:0] v_e1;
 
   always_ff @(posedge clk) begin
@@ -422,20 +475,29 @@ module kt_sme_step_init
     end
     layer_e1 <= layer;
     if (per_layer) begin
-      product_e1 <= (2 * RecipW)'(a_value[layer]) * (2 * RecipW)'(gs);
+      factor_e1 <= FactorW'(a_value[layer]);
+      recip_e1 <= gs;
       v_e1 <= -VW'(10) - VW'(gs_tag[QW-1:0]);
     end else if (auto_alpha) begin
-      product_e1 <= (2 * RecipW)'(gf) * (2 * RecipW)'(ra_value[layer]);
+      factor_e1 <= gf_scaled;
+      recip_e1 <= ra_value[layer];
       v_e1 <= VW'(23) - VW'(qf) - VW'(qa_value[layer]);
     end else begin
-      product_e1 <= (2 * RecipW)'(alpha) * (2 * RecipW)'(ra_value[layer]);
+      factor_e1 <= FactorW'(alpha);
+      recip_e1 <= ra_value[layer];
       v_e1 <= -VW'(14) - VW'(qa_value[layer]);
     end
   end
 
+  // The product is split at bit 9 of the reciprocal into two
+  // FactorW x 9 products, which are added in the next stage.
+  localparam int SplitW = RecipW / 2;
+  localparam int PartialW = FactorW + SplitW;
+
   logic e2;
   logic [KtLayerW-1:0] layer_e2;
-  logic [CW-1:0] c_e2;
+  logic [PartialW-1:0] low_e2;
+  logic [PartialW-1:0] high_e2;
   logic signed [VW-1:0] v_e2;
 
   always_ff @(posedge clk) begin
@@ -445,20 +507,37 @@ module kt_sme_step_init
       e2 <= e1;
     end
     layer_e2 <= layer_e1;
-    c_e2 <= auto_alpha ? CW'(product_e1) * CW'(layers) : CW'(product_e1);
+    low_e2 <= PartialW'(factor_e1) * PartialW'(recip_e1[SplitW-1:0]);
+    high_e2 <= PartialW'(factor_e1) * PartialW'(recip_e1[RecipW-1:SplitW]);
     v_e2 <= v_e1;
   end
 
+  logic e3;
+  logic [KtLayerW-1:0] layer_e3;
+  logic [CW-1:0] c_e3;
+  logic signed [VW-1:0] v_e3;
+
   always_ff @(posedge clk) begin
-    if (e2) begin
-      c_value[layer_e2] <= c_e2;
-      v_value[layer_e2] <= v_e2;
+    if (!rst_n) begin
+      e3 <= 1'b0;
+    end else begin
+      e3 <= e2;
+    end
+    layer_e3 <= layer_e2;
+    c_e3 <= (CW'(high_e2) << SplitW) + CW'(low_e2);
+    v_e3 <= v_e2;
+  end
+
+  always_ff @(posedge clk) begin
+    if (e3) begin
+      c_value[layer_e3] <= c_e3;
+      v_value[layer_e3] <= v_e3;
     end
     if (start) begin
       lz <= -VW'(127);
-    end else if (e2) begin
+    end else if (e3) begin
       logic signed [VW-1:0] term;
-      term = VW'(count_bits(FW'(c_e2))) + v_e2;
+      term = VW'(count_bits(FW'(c_e3))) + v_e3;
       if (stored == '0 || term > lz) begin
         lz <= term;
       end
@@ -499,7 +578,7 @@ module kt_sme_step_init
         end
         InitEntries: begin
           feed <= feed + CountW'(entry_valid);
-          stored <= stored + CountW'(e2);
+          stored <= stored + CountW'(e3);
           if (stored == CountW'(layers)) begin
             state <= InitDone;
           end
