@@ -630,6 +630,135 @@
       "top_dfts_backup": test_dfts_backup();
       "top_dfts_reset": test_dfts_reset();
       "top_min_unsupported": test_min_unsupported();
+      "top_dfts_backpressure": test_dfts_backpressure();
       default: found = 0;
     endcase
+  endtask
+
+  // WRITE PORT STRETCHES
+  // A background process stops the write port for stretches of hundreds to thousands of cycles.
+  // A stretch holds AWREADY and WREADY, WREADY alone or BVALID. The cycle bound assumes ready
+  // withheld on at most 10% of cycles, so every cycle of a stretch is added to the bound of each
+  // job whose count has started, which is the job's own arrival after every earlier job's status.
+  bit              stretches_on = 0;
+  bit              stretch_running = 0;
+  longint unsigned stretch_from[$];
+  longint unsigned stretch_to[$];
+
+  function automatic void credit_stretch_cycle();
+    bit waiting = 0;
+    foreach (jobs[i]) begin
+      kt_tb_job j = jobs[i];
+      if (j.checked || j.killed) continue;
+      if (!waiting && j.arrival != 0 && j.finish == 0) j.extra_cycles++;
+      if (j.has_status() && j.finish == 0) waiting = 1;
+    end
+  endfunction
+
+  // kind 0 and 1 hold AWREADY and WREADY, 2 WREADY alone and 3 BVALID.
+  task automatic write_stretch(input int unsigned length, input int unsigned kind);
+    longint unsigned open_at = u_mem.cycle + length;
+    if (kind <= 1) u_mem.withhold_write(0, '0, '1, open_at);
+    if (kind <= 2) u_mem.withhold_write(1, '0, '1, open_at);
+    else u_mem.withhold_write(2, '0, '1, open_at);
+    stretch_from.push_back(cycle);
+    repeat (length) begin
+      @(posedge clk);
+      credit_stretch_cycle();
+    end
+    stretch_to.push_back(cycle);
+  endtask
+
+  task automatic run_stretches(input int unsigned min_gap, input int unsigned max_gap,
+                               input int unsigned min_len, input int unsigned max_len);
+    stretch_running = 1;
+    while (stretches_on) begin
+      u_clkrst.wait_cycles($urandom_range(min_gap, max_gap));
+      if (!stretches_on) break;
+      write_stretch($urandom_range(min_len, max_len), $urandom_range(0, 3));
+    end
+    stretch_running = 0;
+  endtask
+
+  task automatic start_stretches(input int unsigned min_gap, input int unsigned max_gap,
+                                 input int unsigned min_len, input int unsigned max_len);
+    stretches_on = 1;
+    fork
+      run_stretches(min_gap, max_gap, min_len, max_len);
+    join_none
+  endtask
+
+  task automatic stop_stretches();
+    stretches_on = 0;
+    while (stretch_running) @(posedge clk);
+    u_mem.clear_withheld();
+  endtask
+
+  // Stretches that overlap [from, to].
+  function automatic int unsigned stretches_within(input longint unsigned from, input longint unsigned to);
+    int unsigned count = 0;
+    foreach (stretch_to[n]) if (stretch_from[n] <= to && stretch_to[n] >= from) count++;
+    return count;
+  endfunction
+
+  // Start of a job's count for the cycle bound, its arrival or the previous status if later.
+  function automatic longint unsigned count_start(input int index);
+    longint unsigned start = jobs[index].arrival;
+    for (int i = index - 1; i >= 0; i--)
+      if (jobs[i].finish != 0) begin
+        if (jobs[i].finish > start) start = jobs[i].finish;
+        break;
+      end
+    return start;
+  endfunction
+
+  function automatic longint unsigned stretch_cycles();
+    longint unsigned total = 0;
+    foreach (stretch_to[n]) total += stretch_to[n] - stretch_from[n];
+    return total;
+  endfunction
+
+  // TRANSFORM PASS UNDER WRITE BACKPRESSURE
+  // The write port stops again and again while DFT-s-OFDM jobs run, so that the LLRs of the pass
+  // back up into the demapper and the pass output. A CP-OFDM job follows them. Every pass must see
+  // at least two stretches between its first scratch read and its status.
+  task automatic test_dfts_backpressure();
+    kt_tb_job pass[$];
+    kt_tb_job j;
+    int first;
+    set_memory(200, 200, 10, 1);
+    configure(40'h00_0074_0000, 16, 65536);
+    if (!dfts_built()) return;
+
+    first = jobs.size();
+    pass.push_back(new_dfts_job(16, 2, 48, 16'b11, 3));
+    pass.push_back(new_dfts_job(32, 4, 24, 16'b0101));
+    pass.push_back(new_dfts_job(16, 1, 60, 16'b1, 2));
+    j = new_dfts_job(64, 8, 12, 16'b1000_0010);
+    j.set_mode(1, 6, 1, 0, 16'h0800, 0);
+    pass.push_back(j);
+    pass.push_back(new_dfts_job(32, 3, 40, 16'b101, 1));
+    foreach (pass[n]) submit(pass[n]);
+    submit(new_job(32, 4, 8, 3));
+
+    start_stretches(200, 1200, 200, 2500);
+    arm_watchdog(400_000);
+    doorbell();
+    close_batch(4_000_000);
+    stop_stretches();
+    dfts_report();
+
+    $display("[tb] %0d write port stretches, %0d cycles in all", stretch_to.size(), stretch_cycles());
+    for (int i = first; i < first + pass.size(); i++) begin
+      int unsigned seen;
+      if (jobs[i].dfts == 0 || !jobs[i].writes_once()) continue;
+      if (!scratch_first_read.exists(i) || jobs[i].finish == 0) begin
+        fail($sformatf("job %0h: no transform pass seen", jobs[i].job_id));
+        continue;
+      end
+      seen = stretches_within(scratch_first_read[i], jobs[i].finish);
+      $display("[tb] job %0h: %0d stretches from its first scratch read at %0d to its status at %0d",
+               jobs[i].job_id, seen, scratch_first_read[i], jobs[i].finish);
+      if (seen < 2) fail($sformatf("job %0h: %0d stretches during its transform pass", jobs[i].job_id, seen));
+    end
   endtask

@@ -1,7 +1,8 @@
 # DFT-S-OFDM TESTS
 # Jobs with DFT-s-OFDM layers on the shared top-level testbench build, and the minimal build's
 # refusal of the parts it does not contain.
-DFTS_TOP_TESTS := top_dfts top_dfts_errors top_dfts_deadlock top_dfts_fence top_dfts_backup top_dfts_reset
+DFTS_TOP_TESTS := top_dfts top_dfts_errors top_dfts_deadlock top_dfts_fence top_dfts_backup top_dfts_reset \
+                  top_dfts_backpressure
 
 TOP_TESTS += $(DFTS_TOP_TESTS) top_dfts_faded top_min_unsupported
 
