@@ -433,6 +433,190 @@
       "top_precoder_write_error": test_precoder_write_error();
       "perf_precoder": test_perf_precoder();
       "top_precoder_unsupported": test_precoder_unsupported();
+      "top_precoder_backpressure": test_precoder_backpressure();
+      "top_precoder_abort": test_precoder_abort();
       default: found = 0;
     endcase
+  endtask
+
+  // EXPORT UNDER WRITE BACKPRESSURE
+  // Export jobs run while the write port stops for stretches of hundreds to thousands of cycles,
+  // so that the precoder's output, its two RB slots, the channel tap and the links behind them
+  // back up. Most jobs have 64 antennas, where one channel takes 32 beats of the tap buffer. Every
+  // job must see at least two stretches between the start of its count and its status.
+  function automatic kt_tb_job backpressure_job();
+    int unsigned spacing[6] = '{1, 2, 3, 4, 6, 12};
+    int unsigned antennas = $urandom_range(0, 3) == 0 ? 32 : 64;
+    kt_tb_job j = new_job(antennas, $urandom_range(2, 8), $urandom_range(12, 24), -1,
+                          real'($urandom_range(0, 20)), real'($urandom_range(10, 35)),
+                          real'($urandom_range(0, 3) * 16));
+    case ($urandom_range(0, 3))
+      1, 2: j.set_mode(1, spacing[$urandom_range(0, 5)], 1, 0, random_tau(), 0);
+      3: j.set_mode(2, 0, $urandom_range(1, 3), 1'($urandom), random_tau(), 0);
+      default: ;
+    endcase
+    add_precoder(j);
+    return j;
+  endfunction
+
+  task automatic test_precoder_backpressure();
+    int unsigned count = 6;
+    int first;
+    kt_tb_job j;
+    void'($value$plusargs("jobs=%d", count));
+    set_memory(200, 200, 10, 1);
+    configure(40'h00_0076_0000, 16, 65536);
+    if (!precoder_built() || !modes_built()) return;
+
+    first = jobs.size();
+    for (int n = 0; n < count; n++) begin
+      j = backpressure_job();
+      submit(j);
+      expect_ok(j, job_text(j));
+    end
+    j = new_job(32, 16, 6, -1, 10.0, 25.0, 16.0);
+    add_precoder(j);
+    submit(j);
+    expect_ok(j, job_text(j));
+
+    start_stretches(200, 1200, 300, 3000);
+    arm_watchdog(1_000_000);
+    doorbell();
+    close_precoder_batch(6_000_000);
+    stop_stretches();
+
+    $display("[tb] %0d write port stretches, %0d cycles in all", stretch_to.size(), stretch_cycles());
+    for (int i = first; i < jobs.size(); i++) begin
+      int unsigned seen = stretches_within(count_start(i), jobs[i].finish);
+      $display("[tb] %s: %0d stretches while it ran", job_text(jobs[i]), seen);
+      if (jobs[i].finish == 0 || seen < 2)
+        fail($sformatf("%s: %0d stretches while it ran", job_text(jobs[i]), seen));
+    end
+  endtask
+
+  // ABORT BEHIND A STOPPED WRITE PORT
+  // Job A (two RBs at 64 antennas and 8 layers) writes its first precoder line, and the write
+  // port then stops for 12,000 cycles, so that A's blocks hold both RB slots of the precoder and
+  // the links behind it back up. Meanwhile a read of a late RB of export job B fails, so that B is
+  // aborted while the channels of its earlier RBs wait in the tap buffer and export job C follows
+  // at once. Kind 0 gives the channel burst SLVERR, kind 1 withholds it past TIMEOUT and kind 2
+  // gives a sample burst SLVERR. The abort must fall inside the stopped time, B's status must
+  // name the error, and A, C and a fourth export job must be exact.
+  task automatic wait_precoder_write(input kt_tb_job j, input longint unsigned limit, output bit seen);
+    longint unsigned start = cycle;
+    addr_t hi = j.precoder_addr + addr_t'(j.precoder_bytes());
+    seen = 0;
+    while (!seen && cycle - start < limit) begin
+      @(negedge clk);
+      seen = wr_awvalid && wr_awready && wr_awaddr >= j.precoder_addr && wr_awaddr < hi;
+    end
+  endtask
+
+  // The read burst that holds watch_at and the first error response on either read port.
+  addr_t           watch_at = '1;
+  longint unsigned watch_ar = 0;
+  longint unsigned watch_error = 0;
+
+  always @(posedge clk)
+    if (rst_n) begin
+      if (chn_arvalid && chn_arready && watch_ar == 0 && chn_araddr <= watch_at &&
+          watch_at < chn_araddr + addr_t'(64 * (int'(chn_arlen) + 1)))
+        watch_ar = cycle;
+      if (smp_arvalid && smp_arready && watch_ar == 0 && smp_araddr <= watch_at &&
+          watch_at < smp_araddr + addr_t'(128 * (int'(smp_arlen) + 1)))
+        watch_ar = cycle;
+      if (watch_error == 0 && ((chn_rvalid && chn_rready && chn_rresp != 2'b00) ||
+                               (smp_rvalid && smp_rready && smp_rresp != 2'b00)))
+        watch_error = cycle;
+    end
+
+  // mode_c 0 is exact, 1 adaptive at S = 12 and 2 approximate with one term.
+  task automatic precoder_abort_stall_phase(input int unsigned kind, input int unsigned rb,
+                                            input int unsigned layers_b, input int unsigned antennas_c,
+                                            input int unsigned layers_c, input int unsigned mode_c);
+    kt_tb_job a = new_job(64, 8, 2, -1, 10.0, 30.0, 16.0);
+    kt_tb_job b = new_job(64, layers_b, 10, -1, 10.0, 30.0, 16.0);
+    kt_tb_job c = new_job(antennas_c, layers_c, 8, -1, 10.0, 30.0, 16.0);
+    kt_tb_job d = new_job(32, 4, 2, -1, 10.0, 30.0, 16.0);
+    addr_t line = addr_t'(48 * 64 * rb + 64 * $urandom_range(0, 47));
+    addr_t at = kind == 2 ? b.get_addr('h28) + addr_t'($urandom_range(0, 11) * b.word['h30/4]) + line :
+                            b.get_addr('h38) + line;
+    int unsigned wait_cycles = 4000;
+    int unsigned length = 12_000;
+    longint unsigned open_at = u_mem.cycle + 60_000;
+    longint unsigned abort_at;
+    longint unsigned from;
+    bit seen;
+
+    if (mode_c == 1) c.set_mode(1, 12, 1, 0, 16'h0800, 0);
+    if (mode_c == 2) c.set_mode(2, 0, 1, 0, 16'h0800, 0);
+    add_precoder(a);
+    add_precoder(b);
+    add_precoder(c);
+    add_precoder(d);
+    if (kind != 1) begin
+      $display("[tb] SLVERR on %s RB %0d of export job %0h at %h, behind a stopped write port",
+               kind == 2 ? "sample" : "channel", rb, b.job_id, at);
+      add_error(at, at, 0, 1);
+    end else begin
+      $display("[tb] channel read of RB %0d of export job %0h at %h withheld past TIMEOUT %0d", rb, b.job_id,
+               at, wait_cycles);
+      reg_write(RegTimeout, wait_cycles);
+      timeout = wait_cycles;
+      u_mem.withhold(at, at, open_at);
+      kt_model_err_add(64'(at), 64'(at), 0, 3);
+      b.extra_cycles = wait_cycles;
+    end
+    submit(a);
+    submit(b);
+    submit(c);
+    submit(d);
+    expect_ok(a, "export job ahead of the abort");
+    expect_eq("model code of the aborted export job", b.code, CodeAborted);
+    expect_ok(c, "export job behind the abort");
+    expect_ok(d, "second export job behind the abort");
+
+    watch_at = at;
+    watch_ar = 0;
+    watch_error = 0;
+    arm_watchdog(length + 200_000);
+    doorbell();
+    wait_precoder_write(a, 200_000, seen);
+    if (!seen) fail("no precoder write of the first job");
+
+    // A write wait of TIMEOUT cycles would end job A with WRITE_ERROR, so under the short
+    // TIMEOUT of kind 1 the port stops in pieces of 3,000 cycles with 16 open cycles between them.
+    from = cycle;
+    if (kind != 1) write_stretch(length, 0);
+    else
+      do begin
+        write_stretch(wait_cycles - 1000, 0);
+        u_clkrst.wait_cycles(16);
+      end while (cycle < from + length || watch_ar == 0 || cycle < watch_ar + wait_cycles + 2000);
+    close_precoder_batch(2_000_000);
+
+    // a withheld burst times out TIMEOUT cycles after its address
+    abort_at = kind != 1 ? watch_error : (watch_ar == 0 ? 0 : watch_ar + wait_cycles);
+    $display("[tb] write port stopped from cycle %0d to %0d, abort of job %0h at %0d", from, stretch_to[$],
+             b.job_id, abort_at);
+    if (abort_at == 0 || stretches_within(abort_at, abort_at) == 0)
+      fail($sformatf("the abort of job %0h fell outside the stopped time", b.job_id));
+    if (kind == 1) while (u_mem.cycle < open_at + 1000) @(posedge clk);
+    clear_errors();
+    if (kind == 1) begin
+      reg_write(RegTimeout, 65536);
+      timeout = 65536;
+    end
+  endtask
+
+  task automatic test_precoder_abort();
+    set_memory(200, 200, 10, 1);
+    configure(40'h00_0078_0000, 16, 65536);
+    if (!precoder_built()) return;
+    precoder_abort_stall_phase(0, 8, 1, 16, 1, 0);
+    precoder_abort_stall_phase(2, 7, 1, 16, 1, 0);
+    precoder_abort_stall_phase(1, 8, 1, 16, 1, 0);
+    precoder_abort_stall_phase(0, 7, 8, 64, 2, 1);
+    precoder_abort_stall_phase(1, 7, 4, 32, 4, 2);
+    precoder_abort_stall_phase(2, 8, 4, 16, 2, 0);
   endtask

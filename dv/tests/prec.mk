@@ -1,7 +1,7 @@
 # PRECODER EXPORT TESTS
 # Top-level tests of the precoder blocks on the shared testbench build. The conjugate case goes
 # through the case writer and the float check like the corner cases.
-PREC_TOP_TESTS := top_precoder top_precoder_write_error
+PREC_TOP_TESTS := top_precoder top_precoder_write_error top_precoder_backpressure top_precoder_abort
 
 TOP_TESTS += $(PREC_TOP_TESTS) top_precoder_conjugate
 
