@@ -546,6 +546,10 @@ The block costs (B/2) U cycles of the lanes. At (64, 16) that is 512 cycles for 
      - peak 192 of 256 beats, ingress link never held by the tap
      - no hold
      - ``make perf``
+   * - Channel tap buffer with the write port stopped for 300 to 3,000 cycles at a time, and for 12,000 cycles around an abort
+     - peak 192 and 200 of 256 beats, ingress link never held by the tap
+     - no hold
+     - ``make test-top_precoder_backpressure``, ``make test-top_precoder_abort``
    * - Cycles per RB, ten RBs back to back at (64, 8)
      - 256
      - 396 (Gram array)

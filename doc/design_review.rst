@@ -17,7 +17,7 @@ Plan review
    * - A DFT-s-OFDM job on 270 RBs followed by a full CP job deadlocks, because the next job's LLRs fill the gather banks and the demapper while the transform pass waits behind them.
      - high
      - The scheduler retires no RE of the next job while a transform pass runs, tile reads go only into reserved space, and scratch reads have priority on the sample port. Stated in the specification and built, with the hold asserted in the scheduler checker.
-     - ``top_dfts_deadlock`` (two DFT-s-OFDM layers on 270 RBs followed at once by a full-carrier job of 8 CP-OFDM layers at 256QAM, 200 cycles of latency and 10% of ready withheld, the cycle bound checked on both jobs, both bit-exact), ``top_dfts_backup`` (the next job's tiles are read while the pass runs).
+     - ``top_dfts_deadlock`` (two DFT-s-OFDM layers on 270 RBs followed at once by a full-carrier job of 8 CP-OFDM layers at 256QAM, 200 cycles of latency and 10% of ready withheld, the cycle bound checked on both jobs, both bit-exact), ``top_dfts_backup`` (the next job's tiles are read while the pass runs), ``top_dfts_backpressure`` (the write port stopped for 200 to 2,500 cycles at a time, at least twice during each of five transform passes, with a CP-OFDM job behind them, all bit-exact).
    * - A transform pass reads scratch rows whose writes are still in flight.
      - high
      - The transform pass starts only after every scratch write of the job has its write response.
@@ -85,7 +85,7 @@ Second review
    * - An aborted job's tag is reused while its results are still in the Cholesky engine.
      - high
      - Every unit reports the tags it holds. The status of an aborted job waits until no unit holds its tag, and the context is freed only after the status write completes.
-     - ``sched`` (abort with engine responses due), ``top_errors`` (a 16-layer job aborted on a late tile, then five jobs, so the fifth reuses its tag).
+     - ``sched`` (abort with engine responses due), ``top_errors`` (a 16-layer job aborted on a late tile, then five jobs, so the fifth reuses its tag), ``top_precoder_abort`` (export jobs aborted by SLVERR on a channel or sample read and by a read timeout while the write port is stopped and their channels wait in the precoder's tap, followed by two export jobs that must be bit-exact).
    * - A lost write response or 16 lost read responses hang the block without an interrupt.
      - high
      - AW, W and B waits are timed out like reads. A port whose IDs are all held by timed-out bursts raises a fatal entry and halts.
