@@ -655,7 +655,8 @@
     end
   endfunction
 
-  // kind 0 and 1 hold AWREADY and WREADY, 2 WREADY alone and 3 BVALID.
+  // Kinds 0 and 1 hold AWREADY and WREADY, so that half of the random stretches stop both, kind 2
+  // holds WREADY alone and kind 3 BVALID.
   task automatic write_stretch(input int unsigned length, input int unsigned kind);
     longint unsigned open_at = u_mem.cycle + length;
     if (kind <= 1) u_mem.withhold_write(0, '0, '1, open_at);
