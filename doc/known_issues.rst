@@ -28,9 +28,9 @@ Coverage and mutants
 ``make -j4 coverage JOBS=4`` on the merged design measured 98.8% of the RTL's lines (6,491 of 6,567) and 98.4% of its branches (2,076 of 2,110), above the 90% asked for, and hit 143 of the 147 cover points of the checkers, so the target fails. It took 49 minutes on this machine, most of them for the Verilator build of the top-level testbench. Coverage therefore stays outside ``.ci/run``, where it would fail every run. What fails:
 
 - The unit test ``dfts_pass`` fails under Verilator: from cycle 94 on, rho_bar of layers 1 to 3 and the LLR scale of the transform beats differ from the testbench's values. The same test passes in the four-state simulator of ``make test``, but its comparisons with ``!=`` let an unknown value pass, so that pass does not show the values are right. Every top-level DFT-s-OFDM test passes bit-exact against the model in both simulators. The cause has not been found.
-- Cover point ``c_beat_stalled`` of the transform pass checker is missed in that run, because only the failing ``dfts_pass`` stalled the pass's output. ``top_dfts_backpressure`` now stops the write port during five transform passes, and a monitor of the cover condition bound to the pass for a four-state run (seed 1, not committed) counted 53,030 stalled cycles. ``make coverage`` has not been run with the new test.
-- Cover points ``c_buffer_full`` and ``c_link_held_by_tap`` of the precoder's channel tap cannot be reached from the ports. A channel stays in the tap buffer only while its subcarrier is between the two taps, where the window and the Gram array hold about 70 subcarriers, so at 64 antennas no more than seven channels (224 beats) wait there. ``top_precoder_backpressure`` stops the write port for 300 to 3,000 cycles at a time and ``top_precoder_abort`` for 12,000 cycles around an abort, and the buffer peaks at 192 and 200 of its 256 beats, with the link never held by the tap. Only a unit test of the tap can reach these two cover points.
-- Cover point ``c_drop_behind_inverse`` of the channel tap is not reached. ``top_precoder_abort`` aborts an export job while the write port is stopped and the channels of four or five of its RBs wait in the tap buffer, with the next export job right behind it. Once the port opens, the tap drops those channels at one per 33 cycles, and the key of the next job's first inverse arrives too late to be seen behind any of them. In the 12 aborts of seeds 1 and 2 it arrived during the last drop once (14 cycles before its end), in the cycle the last drop ended or one cycle later five times, and 32 to 327 cycles later in the other six, where the next job has more antennas, layers or an approximate mode. That the key so often arrives exactly as the last drop ends suggests that the next inverse waits for the drops, which would leave the cover point unreachable from the ports. The figures come from a monitor of the cover conditions that was bound to the tap for these four-state runs and is not committed.
+- Cover point ``c_beat_stalled`` of the transform pass checker is missed in that run, because only the failing ``dfts_pass`` stalled the pass's output. ``top_dfts_backpressure`` now stops the write port during five transform passes, and the coverage build of the top-level testbench (the build of ``make coverage``, with the test run alone at seed 1) counted 55,878 cycles of ``c_beat_stalled`` in it. The full ``make coverage`` has not been run with the new test.
+- Cover points ``c_buffer_full`` and ``c_link_held_by_tap`` of the precoder's channel tap cannot be reached from the ports. A channel stays in the tap buffer only while its subcarrier is between the two taps, where the window and the Gram array hold about 70 subcarriers, so at 64 antennas no more than seven channels (224 beats) wait there. ``top_precoder_backpressure`` stops the write port for 300 to 3,000 cycles at a time and ``top_precoder_abort`` for 12,000 cycles around an abort, and the buffer peaks at 192 and 200 of its 256 beats, with the link never held by the tap. The coverage build of the top-level testbench counts no hit of either point in the two tests (seed 1). Only a unit test of the tap can reach them.
+- Cover point ``c_drop_behind_inverse`` of the channel tap is not reached. ``top_precoder_abort`` aborts an export job while the write port is stopped and the channels of four or five of its RBs wait in the tap buffer, with the next export job right behind it. Once the port opens, the tap drops those channels at one per 33 cycles, and the key of the next job's first inverse arrives too late to be seen behind any of them. In the 12 aborts of seeds 1 and 2 it arrived during the last drop once (14 cycles before its end), in the cycle the last drop ended or one cycle later five times, and 32 to 327 cycles later in the other six, where the next job has more antennas, layers or an approximate mode. That the key so often arrives exactly as the last drop ends suggests that the next inverse waits for the drops, which would leave the cover point unreachable from the ports. The timing figures come from a monitor of the cover conditions that was bound to the tap for these four-state runs and is not committed. The coverage build counts no hit of the point in ``top_precoder_abort`` at seed 1 either.
 
 ``make formal`` passes its 15 tasks on the merged design and runs in ``.ci/run``.
 
@@ -168,7 +168,7 @@ Weaknesses
 - With the precoder export on both jobs, ``make perf`` measures 120,284 cycles per slot against 119,969 without it, but its two jobs draw channels of their own (860 steps promoted against 1,101), so the two figures do not compare like for like. On the same channels, a four-state run of the slot before the final merge took 119,796 cycles with the export and 119,854 without it. While the packer wrote the 33 lines of each block at 64 antennas and 8 layers as bursts of at most four lines, the slot took 128,018 cycles, because those bursts with the LLR runs exceeded the write port's burst rate (16 IDs, write responses 200 cycles after the last beat). The packer now writes bursts of up to 16 lines, and the channel tap's buffer peaks at 192 of its 256 beats without holding the link.
 - The channel tap buffers 256 beats of 1,044 bits (about 267 kbit in a two-port RAM, not counted in the architecture's RAM table). It keeps all 16 layers of a beat, so at 8 layers half of every word is zero.
 - The taps decide on the link's beat in the cycle it is offered (context lookup by tag, the test for subcarrier 12 r + 6 and the abort bit), and the ready of the ingress and scheduler links now passes through them. These paths have not been synthesized or timed.
-- Of the channel tap's two drop rules, only the drop of an aborted job's channel with no inverse waiting (``c_drop_aborted``) is reached, by ``top_precoder_abort`` 29 times per run in the four-state simulator (seeds 1 and 2). The drop of a channel while the key of a later inverse waits is not reached (see the cover points above).
+- Of the channel tap's two drop rules, only the drop of an aborted job's channel with no inverse waiting (``c_drop_aborted``) is reached, 29 times in a run of ``top_precoder_abort`` (the coverage build at seed 1, and the four-state simulator at seeds 1 and 2). The drop of a channel while the key of a later inverse waits is not reached (see the cover points above).
 - ``top_precoder_backpressure``, ``top_precoder_abort`` and ``top_dfts_backpressure`` stop the write port far longer than the 10% of withheld ready that the cycle bound assumes. Every cycle in which the port stood still after a job's count had started is added to that job's bound, so these tests check the bound of the specification plus the stopped time.
 - ``top_precoder_abort`` requires the abort to fall inside the stopped time. Whether it does depends on how far tile fetch runs ahead of a stopped pipeline (the failing read is on RB 7 or 8 of ten), so a change of buffer depths can move the abort out, and the test then fails on that check and not on data.
 - In the read timeout phases of ``top_precoder_abort`` the write port stops in pieces of 3,000 cycles with 16 open cycles between them, because a write wait of ``TIMEOUT`` (4,000) cycles ends the job ahead with ``WRITE_ERROR``. The test relies on the open cycles restarting the block's write wait timers, as the rule of no beat for ``TIMEOUT`` cycles implies.
