@@ -1,7 +1,9 @@
 // The scheduler with flat ports, so that it can be synthesized as a unit.
 module kt_bp_sched_flat
   import kt_pkg::*;
-(
+#(
+    parameter bit HasIdft = 1'b1
+) (
     input  logic                            clk,
     input  logic                            rst_n,
     input  kt_ctx_t       [     KtTags-1:0] ctx_table,
@@ -54,6 +56,8 @@ module kt_bp_sched_flat
     output logic                            sme_last,
     output kt_cm18_t      [KtMaxLayers-1:0] sme_data,
     input  logic                            sme_ready,
+    input  logic                            pass_hold_done_valid,
+    input  logic          [     KtTagW-1:0] pass_hold_done_tag,
     output logic          [     KtTags-1:0] busy_tag
 );
 
@@ -64,6 +68,7 @@ module kt_bp_sched_flat
   kt_step_if step_req_link ();
   kt_mat_if #(.InfoT(kt_step_rsp_t)) step_rsp_link ();
   kt_mat_if #(.InfoT(kt_eq_info_t)) sme_link ();
+  kt_hold_if hold_link ();
 
   // CONTEXT
   assign ctx_link.ctx = ctx_table;
@@ -132,17 +137,24 @@ module kt_bp_sched_flat
   assign sme_data = sme_link.data;
   assign sme_link.ready = sme_ready;
 
-  kt_bp_sched u_bp_sched (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .ctx     (ctx_link.user),
-      .gram    (gram_link.dst),
-      .chol_req(chol_req_link.src),
-      .chol_rsp(chol_rsp_link.dst),
-      .step_req(step_req_link.src),
-      .step_rsp(step_rsp_link.dst),
-      .sme     (sme_link.src),
-      .busy_tag(busy_tag)
+  // PASS HOLD
+  assign hold_link.done_valid = pass_hold_done_valid;
+  assign hold_link.done_tag = pass_hold_done_tag;
+
+  kt_bp_sched #(
+      .HasIdft(HasIdft)
+  ) u_bp_sched (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .ctx      (ctx_link.user),
+      .gram     (gram_link.dst),
+      .chol_req (chol_req_link.src),
+      .chol_rsp (chol_rsp_link.dst),
+      .step_req (step_req_link.src),
+      .step_rsp (step_rsp_link.dst),
+      .sme      (sme_link.src),
+      .pass_hold(hold_link.sched),
+      .busy_tag (busy_tag)
   );
 
 endmodule
