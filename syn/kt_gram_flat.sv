@@ -1,7 +1,9 @@
 // The Gram array with flat ports, so that it can be synthesized as a unit.
 module kt_gram_flat
   import kt_pkg::*;
-(
+#(
+    parameter int Lanes = 256
+) (
     input  logic                                             clk,
     input  logic                                             rst_n,
     input  kt_ctx_t       [     KtTags-1:0]                  ctx_table,
@@ -54,7 +56,9 @@ module kt_gram_flat
   assign mat_data = mat_link.data;
   assign mat_link.ready = mat_ready;
 
-  kt_gram u_gram (
+  kt_gram #(
+      .Lanes(Lanes)
+  ) u_gram (
       .clk     (clk),
       .rst_n   (rst_n),
       .ctx     (ctx_link.user),
