@@ -20,6 +20,8 @@ CLOCK_GATE     ?=
 
 PNR_UNITS  ?=
 PNR_F      ?= $(RTL_F)
+# A unit takes syn/<unit>.f when there is one, else PNR_F.
+pnr_list    = $(or $(PNR_F_$(1)),$(wildcard syn/$(1).f),$(PNR_F))
 PNR_CONFIG ?= $(REPO_DIR)/syn/config.mk
 
 EQ_UNIT   ?=
@@ -103,7 +105,7 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 pnr-%:
 	@rm -rf $(BUILD_DIR)/pnr/$*
 	@mkdir -p $(BUILD_DIR)/pnr/$*/netlist
-	@$(call gatesyn_run,$(BUILD_DIR)/pnr/$*/netlist/$*,$*,$(PNR_F),$(PNR_PARAMS_$*))
+	@$(call gatesyn_run,$(BUILD_DIR)/pnr/$*/netlist/$*,$*,$(call pnr_list,$*),$(PNR_PARAMS_$*))
 	@test -x "$(LAYPNR)" || { echo "router not found"; exit 1; }
 	MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
 	  DESIGN_NAME=$* WORK_HOME=$(BUILD_ABS)/pnr/$* FLOW_HOME=$(FLOW_HOME) \
