@@ -37,3 +37,6 @@ export MACRO_PLACE_HALO  = 2 2
 
 # RESET TIMING
 export PRE_CTS_TCL = $(dir $(SDC_FILE))reset_budget.tcl
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(dir $(SDC_FILE))corner_report.tcl
