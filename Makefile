@@ -93,4 +93,13 @@ clean:
 
 TOP    := kt_mud
 PARAMS :=
+
+# LAYOUT UNITS
+# Each unit is laid out alone, from syn/<unit>.f where there is one. The Gram
+# array is laid out at 64 lanes, and the Cholesky core with the three contexts
+# of the full design.
+PNR_UNITS ?= kt_demap_lane kt_bp_sched_flat kt_gram_flat kt_sme_flat kt_sme_step_flat kt_chol_core kt_pack_flat
+PNR_PARAMS_kt_gram_flat := Lanes=64
+PNR_PARAMS_kt_chol_core := Contexts=3
+
 include tools/tools.mk
