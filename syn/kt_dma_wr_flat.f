@@ -1,0 +1,7 @@
+rtl/pkg/kt_pkg.sv
+rtl/pkg/kt_wr_if.sv
+rtl/pkg/kt_err_if.sv
+-f rtl/common/kt_common.f
+rtl/dma/kt_dma_port_timeout.sv
+rtl/dma/kt_dma_wr.sv
+syn/kt_dma_wr_flat.sv
