@@ -2,23 +2,23 @@
 module kt_idft_flat
   import kt_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic                       in_valid,
-    input  logic        [  KtTagW-1:0] in_tag,
-    input  logic        [   KtRbW-1:0] in_rb_count,
-    input  logic                       in_last,
-    input  logic signed [    KtXW-1:0] in_re,
-    input  logic signed [    KtXW-1:0] in_im,
-    output logic                       in_ready,
-    output logic                       out_valid,
-    output logic        [  KtTagW-1:0] out_tag,
-    output logic        [   KtRbW-1:0] out_rb_count,
-    output logic                       out_last,
-    output logic signed [    KtXW-1:0] out_re,
-    output logic signed [    KtXW-1:0] out_im,
-    input  logic                       out_ready,
-    output logic                       busy
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     in_valid,
+    input  logic        [KtTagW-1:0] in_tag,
+    input  logic        [ KtRbW-1:0] in_rb_count,
+    input  logic                     in_last,
+    input  logic signed [  KtXW-1:0] in_re,
+    input  logic signed [  KtXW-1:0] in_im,
+    output logic                     in_ready,
+    output logic                     out_valid,
+    output logic        [KtTagW-1:0] out_tag,
+    output logic        [ KtRbW-1:0] out_rb_count,
+    output logic                     out_last,
+    output logic signed [  KtXW-1:0] out_re,
+    output logic signed [  KtXW-1:0] out_im,
+    input  logic                     out_ready,
+    output logic                     busy
 );
 
   kt_idft_if in_link ();
