@@ -35,8 +35,9 @@ endif
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 
-# RESET TIMING
-export PRE_CTS_TCL = $(dir $(SDC_FILE))reset_budget.tcl
+# PORT TIMING AFTER THE CLOCK TREE
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(dir $(SDC_FILE))port_budget.tcl
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(dir $(SDC_FILE))corner_report.tcl

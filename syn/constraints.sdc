@@ -11,8 +11,8 @@ set output_delay_min 0
 
 # The reset net is unbuffered until placement, so a budget on rst_n here would
 # be timed against one huge fanout. It is left out of the data inputs and gets
-# the same budget from reset_budget.tcl, which the layout flow sources before
-# clock tree synthesis.
+# the same budget from port_budget.tcl, which the layout flow sources once the
+# clock tree is built.
 set data_inputs {}
 foreach port [all_inputs -no_clocks] {
   if {[get_name $port] ne "rst_n"} {
