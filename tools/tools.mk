@@ -24,11 +24,12 @@ PNR_F      ?= $(RTL_F)
 pnr_list    = $(or $(PNR_F_$(1)),$(wildcard syn/$(1).f),$(PNR_F))
 PNR_CONFIG ?= $(REPO_DIR)/syn/config.mk
 
-EQ_UNIT   ?=
-EQ_F      ?= $(PNR_F)
-EQ_PARAMS ?= $(PNR_PARAMS_$(EQ_UNIT))
-EQ_CLOCKS ?= clk
-EQ_RESET  ?=
+EQ_UNIT    ?=
+EQ_F       ?= $(call pnr_list,$(EQ_UNIT))
+EQ_NETLIST ?=
+EQ_PARAMS  ?= $(PNR_PARAMS_$(EQ_UNIT))
+EQ_CLOCKS  ?= clk
+EQ_RESET   ?=
 
 
 # LIBRARIES
@@ -130,6 +131,7 @@ eqcheck:
 	@rm -rf $(EQ_DIR)
 	@mkdir -p $(EQ_DIR)/out
 	@$(call gatesyn_run,$(EQ_DIR)/out/net,$(EQ_UNIT),$(EQ_F),$(EQ_PARAMS),--stages $(EQ_DIR)/out/st)
+	$(if $(EQ_NETLIST),@cp $(EQ_NETLIST) $(EQ_DIR)/out/net.v)
 	@rm -f $(EQ_DIR)/ref.run.json
 	@gatesyn --run-record $(EQ_DIR)/ref.run.json ref --top $(EQ_UNIT) $(addprefix --lib ,$(SYNTH_LIBS)) \
 	  -o $(EQ_DIR)/out/ref.v --findings $(EQ_DIR)/out/ref.findings \
