@@ -20,7 +20,7 @@ Targets not met or not measured
 - A 270-RB adaptive job at 64 antennas and 8 layers takes 175,433 cycles with one DFT-s-OFDM layer and 214,749 with two (``make perf``, design figures), against 119,969 per CP-OFDM slot of 273 RBs. The second layer adds 39,316 cycles, about one point per cycle, but the first adds about 56,000. The other 17,000 are close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles), which is a reading of the figures and has not been measured.
 - Adaptive mode with every step promoted is to run no slower than exact mode. It takes 0.4% longer on the full carrier (``make perf``) and 3.9% longer on 24 RBs (``top_promotion_rate``, listed above).
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 3 ps to spare (``make synth``), which is less than the spread of the estimate between runs. Six units miss the clock on the unbuffered netlist. The section below gives the figures per unit.
-- Layout (``make pnr``) has not been run on any unit, and hold is not timed at synthesis. Equivalence of routed netlists and the synthesized-netlist simulation from X are therefore not run either.
+- Unit layouts (``make pnr``) are not complete. Nine units route with no rule error and no negative setup or hold slack at either corner, but the scheduler does not route, and the Gram array at 64 lanes, the step engine, the IDFT and the transform pass are not laid out. Two routed netlists are proved equal to their RTL, and no netlist has been simulated from X. The section "Layout of the units" below gives the figures.
 
 Coverage and mutants
 --------------------
@@ -118,6 +118,84 @@ Each unit below was also synthesized alone, with the command in its row. Such a 
 
 The estimate, not the netlist figure, decides how synthesis builds a path. Wherever its estimate still meets the clock it builds the smallest adder, a ripple chain, so the netlist figures of the step engine and the Cholesky core are set by chains that the estimate accepts, and they move by 100 ps or more from run to run. Two changes went into the pass of Z in the step engine, a second stage and a copy of each shift amount per component, and its best netlist figure over the unit runs is -376.0 ps. One change went into the substitution tail of the Cholesky core, the copies of r 2^k. A unit run with one shared r 2^k register gave -73.3 ps there, limited by the fan-out rather than by the adder. The full-design run was made before the IDFT, the transform pass, the precoder export and its taps joined ``kt_mud.f``, and the full design has not been synthesized with them. The IDFT, the transform pass and the precoder export were synthesized alone (see below), and the precoder taps not at all.
 
+Layout of the units
+-------------------
+
+Each unit is synthesized alone and laid out by the stock flow with ``syn/config.mk`` and ``syn/constraints.sdc`` at 3,125 ps, and timed after routing on the extracted wires at the slow (WC) and fast (BC) ASAP7 corners. Every unit is run by ``make pnr PNR_UNITS=<unit>``, with the Gram array at 64 lanes and the Cholesky core with three contexts (``PNR_PARAMS_<unit>`` in the Makefile). The cell count leaves out taps and fill. A routed unit has every signal net with a wire, and the router's rule and antenna counts are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells (macros)
+     - Routing
+     - Setup slack and TNS, WC / BC
+     - Hold slack and TNS, WC / BC
+   * - ``kt_demap_lane``
+     - 24,327 (0)
+     - 28,559 nets, 0 open, 0 rule errors
+     - +738.4 / +1,633.4 ps, TNS 0 / 0
+     - +52.5 / +20.4 ps, TNS 0 / 0
+   * - ``kt_chol_core`` (three contexts)
+     - 311,148 (40)
+     - 365,565 nets, 0 open, 0 rule errors
+     - +449.6 / +1,587.2 ps, TNS 0 / 0
+     - +32.8 / +18.2 ps, TNS 0 / 0
+   * - ``kt_sme_flat``
+     - 340,572 (13)
+     - 391,425 nets, 0 open, 0 rule errors
+     - +485.6 / +1,272.8 ps, TNS 0 / 0
+     - +28.4 / +19.7 ps, TNS 0 / 0
+   * - ``kt_pack_flat``
+     - 88,862 (96)
+     - 98,104 nets, 0 open, 0 rule errors
+     - +171.9 / +1,341.3 ps, TNS 0 / 0
+     - +21.4 / +20.8 ps, TNS 0 / 0
+   * - ``kt_dma_wr_flat``
+     - 12,922 (0)
+     - 13,615 nets, 0 open, 0 rule errors
+     - +1,845.0 / +2,155.1 ps, TNS 0 / 0
+     - +11.0 / +34.1 ps, TNS 0 / 0
+   * - ``kt_dma_rd_flat`` (1,024-bit data)
+     - 18,618 (0)
+     - 19,768 nets, 0 open, 0 rule errors
+     - +1,835.6 / +2,150.9 ps, TNS 0 / 0
+     - +25.0 / +33.6 ps, TNS 0 / 0
+   * - ``kt_ctl_flat`` (registers and job queue)
+     - 28,650 (0)
+     - 29,403 nets, 0 open, 0 rule errors
+     - +1,071.7 / +1,496.7 ps, TNS 0 / 0
+     - +28.4 / +31.5 ps, TNS 0 / 0
+   * - ``kt_precoder_flat``
+     - 184,908 (166)
+     - 217,165 nets, 0 open, 0 rule errors
+     - +665.2 / +1,601.1 ps, TNS 0 / 0
+     - +25.9 / +9.1 ps, TNS 0 / 0
+   * - ``kt_ingress_flat``
+     - 289,531 (36)
+     - 300,429 nets, 0 open, 0 rule errors
+     - +918.4 / +1,438.4 ps, TNS 0 / 0
+     - +47.5 / +6.5 ps, TNS 0 / 0
+
+The units that are not finished:
+
+- The scheduler (``kt_bp_sched_flat``) does not route. Its 109,823 cells and 112 register-file macros (98 of 128 x 64, 14 of 32 x 46) are placed, and after global routing it has +1,164.6 ps of setup and +0.05 ps of hold slack, worst over both corners. The detailed router stops with 10,677 rule errors and unrouted nets, almost all of them spacing errors on M4 where a signal wire meets the power pins beside a signal pin on the edge of a register-file macro. The floorplan settings that give these macros pin access have not been found.
+- The Gram array at 64 lanes (``kt_gram_flat``, 656,859 cells and 144,765 registers after synthesis, no macros) was stopped by the machine running out of memory during clock tree synthesis, and has not been laid out since.
+- The step engine (``kt_sme_step_flat``) synthesizes to 1.07 million cells, 154,142 of them registers, and its layout was stopped in placement for lack of time.
+- The IDFT (``kt_idft_flat``, 216,250 cells and twenty 2,048 x 39 bank macros after synthesis) has a fixed die in ``syn/kt_idft_flat.mk`` and is not laid out yet.
+- The transform pass has no flat-port wrapper in ``syn/`` and is not laid out.
+
+The packer missed hold at the slow corner by 4.6 ps (TNS -6.6 ps) on its first layout, from a line buffer macro's read data through one cell into a register. The clock tree reaches the macro's clock pin about 240 ps ahead of that register, so ``syn/kt_pack_flat.mk`` sets a hold margin of 20 ps for the repair, and the table gives the layout with that margin. The other units were laid out without it.
+
+We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners, so the input hold check and the output setup check are pessimistic. The input setup check is optimistic by the spread of the insertion delay between the corners and across the unit's registers.
+
+``make eqcheck`` with ``EQ_NETLIST`` set to the routed ``6_final.v`` proves two routed units equal to their RTL:
+
+- ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset.
+- ``EQ_UNIT=kt_ctl_flat`` with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles. The RTL reference of this unit holds an unknown constant (finding ``x Const``), which the proof lets take any value, so that part of the claim is looser. Its source has not been traced.
+
+The routed netlists of the other units have not been checked, and no synthesized or routed netlist has been simulated from X.
+
 Weaknesses
 ----------
 
@@ -139,7 +217,7 @@ Weaknesses
 - The elaboration check warns of about 40 reads past the end of arrays whose depth is not a power of two (FIFO, RAM wrappers, Gram array, ingress). By construction the index never gets there, but the netlist's value for such a read is undefined.
 - A read or write port whose ARREADY or AWREADY never comes while IDs are still free times its bursts out one by one, and only raises the fatal event once all 16 IDs are held.
 - Each DMA manager issues at most one burst address every two cycles, so a stream of one-beat bursts would be capped at half a beat per cycle.
-- ``syn/reset_budget.tcl``, which times ``rst_n`` from clock tree synthesis on, has not been sourced by a ``make pnr`` run.
+- The port timing of the unit layouts assumes that every neighbouring unit sees the same clock insertion delay as the unit itself ("Layout of the units").
 - Not covered by a top-level test yet: a beat for a tile that was not requested (``SEQUENCE_ERROR`` detail 3), a port made unusable by 16 timed-out IDs, an ``ERRLOG_POP`` in the cycle of a new entry, and error log entries from several units in one cycle. The unit tests ``ingress`` (a beat for a tile not requested) and ``dma_rd`` (16 timed-out IDs) and the proof ``regs_prove`` (a pop meeting a new entry) cover the first three in their units. No test arranges entries from several units in one cycle.
 - The specification gives no failing address for ``SEQUENCE_ERROR``. The block reports the burst's start address, and the tests accept that address or zero.
 - The specification does not say which code, detail and address the error log entry of a failed status write holds, or whether such a record counts for ``DONE`` and ``JOBS_DONE``. The block logs ``WRITE_ERROR`` with detail 1 (SLVERR) or 3 (timeout) and the status address, and sets neither ``DONE`` nor ``JOBS_DONE``. ``top_status_fail`` checks the job ID, one entry, ``FATAL``, ``ERRLOG``, the halt and the resume, and accepts either answer on the open points.
