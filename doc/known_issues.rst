@@ -20,7 +20,7 @@ Targets not met or not measured
 - A 270-RB adaptive job at 64 antennas and 8 layers takes 175,433 cycles with one DFT-s-OFDM layer and 214,749 with two (``make perf``, design figures), against 119,969 per CP-OFDM slot of 273 RBs. The second layer adds 39,316 cycles, about one point per cycle, but the first adds about 56,000. The other 17,000 are close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles), which is a reading of the figures and has not been measured.
 - Adaptive mode with every step promoted is to run no slower than exact mode. It takes 0.4% longer on the full carrier (``make perf``) and 3.9% longer on 24 RBs (``top_promotion_rate``, listed above).
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 3 ps to spare (``make synth``), which is less than the spread of the estimate between runs. Six units miss the clock on the unbuffered netlist. The section below gives the figures per unit.
-- Unit layouts (``make pnr``) are not complete. Nine units route with no rule error and no negative setup or hold slack at either corner, but the scheduler does not route, and the Gram array at 64 lanes, the step engine, the IDFT and the transform pass are not laid out. Two routed netlists are proved equal to their RTL, and no netlist has been simulated from X. The section "Layout of the units" below gives the figures.
+- Unit layouts (``make pnr``) are not complete. Ten units route with no rule error and no negative setup or hold slack at either corner, but the scheduler does not route, and the Gram array at 64 lanes, the step engine and the transform pass are not laid out. Two routed netlists are proved equal to their RTL, and no netlist has been simulated from X. The section "Layout of the units" below gives the figures.
 
 Coverage and mutants
 --------------------
@@ -176,14 +176,20 @@ Each unit is synthesized alone and laid out by the stock flow with ``syn/config.
      - 300,429 nets, 0 open, 0 rule errors
      - +918.4 / +1,438.4 ps, TNS 0 / 0
      - +47.5 / +6.5 ps, TNS 0 / 0
+   * - ``kt_idft_flat``
+     - 223,242 (20)
+     - 259,672 nets, 0 open, 0 rule errors
+     - +693.4 / +1,508.8 ps, TNS 0 / 0
+     - +47.5 / +18.9 ps, TNS 0 / 0
 
 The units that are not finished:
 
 - The scheduler (``kt_bp_sched_flat``) does not route. Its 109,823 cells and 112 register-file macros (98 of 128 x 64, 14 of 32 x 46) are placed, and after global routing it has +1,164.6 ps of setup and +0.05 ps of hold slack, worst over both corners. The detailed router stops with 10,677 rule errors and unrouted nets, almost all of them spacing errors on M4 where a signal wire meets the power pins beside a signal pin on the edge of a register-file macro. The floorplan settings that give these macros pin access have not been found.
 - The Gram array at 64 lanes (``kt_gram_flat``, 656,859 cells and 144,765 registers after synthesis, no macros) was stopped by the machine running out of memory during clock tree synthesis, and has not been laid out since.
 - The step engine (``kt_sme_step_flat``) synthesizes to 1.07 million cells, 154,142 of them registers, and its layout was stopped in placement for lack of time.
-- The IDFT (``kt_idft_flat``, 216,250 cells and twenty 2,048 x 39 bank macros after synthesis) has a fixed die in ``syn/kt_idft_flat.mk`` and is not laid out yet.
 - The transform pass has no flat-port wrapper in ``syn/`` and is not laid out.
+
+The IDFT's ``make pnr`` run stopped at fill insertion when the disk was full, and the flow was then run again in full on the netlist of that run's synthesis, with the same settings. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
 
 The packer missed hold at the slow corner by 4.6 ps (TNS -6.6 ps) on its first layout, from a line buffer macro's read data through one cell into a register. The clock tree reaches the macro's clock pin about 240 ps ahead of that register, so ``syn/kt_pack_flat.mk`` sets a hold margin of 20 ps for the repair, and the table gives the layout with that margin. The other units were laid out without it.
 
