@@ -20,7 +20,7 @@ Targets not met or not measured
 - A 270-RB adaptive job at 64 antennas and 8 layers takes 175,433 cycles with one DFT-s-OFDM layer and 214,749 with two (``make perf``, design figures), against 119,969 per CP-OFDM slot of 273 RBs. The second layer adds 39,316 cycles, about one point per cycle, but the first adds about 56,000. The other 17,000 are close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles), which is a reading of the figures and has not been measured.
 - Adaptive mode with every step promoted is to run no slower than exact mode. It takes 0.4% longer on the full carrier (``make perf``) and 3.9% longer on 24 RBs (``top_promotion_rate``, listed above).
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 3 ps to spare (``make synth``), which is less than the spread of the estimate between runs. Six units miss the clock on the unbuffered netlist. The section below gives the figures per unit.
-- Unit layouts (``make pnr``) are not complete. Ten units route with no rule error and no negative setup or hold slack at either corner, but the scheduler does not route, and the Gram array at 64 lanes, the step engine and the transform pass are not laid out. Two routed netlists are proved equal to their RTL, and no netlist has been simulated from X. The section "Layout of the units" below gives the figures.
+- Unit layouts (``make pnr``) are not complete. Ten units route with no rule error and no negative setup or hold slack at either corner, but the scheduler does not route, and the Gram array at 64 lanes, the step engine and the transform pass are not laid out. Three routed netlists are proved equal to their RTL, and no netlist has been simulated from X. The section "Layout of the units" below gives the figures.
 
 Coverage and mutants
 --------------------
@@ -195,10 +195,10 @@ The packer missed hold at the slow corner by 4.6 ps (TNS -6.6 ps) on its first l
 
 We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners, so the input hold check and the output setup check are pessimistic. The input setup check is optimistic by the spread of the insertion delay between the corners and across the unit's registers.
 
-``make eqcheck`` with ``EQ_NETLIST`` set to the routed ``6_final.v`` proves two routed units equal to their RTL:
+``make eqcheck`` with ``EQ_NETLIST`` set to the routed ``6_final.v`` proves three routed units equal to their RTL:
 
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset.
-- ``EQ_UNIT=kt_ctl_flat`` with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles. The RTL reference of this unit holds an unknown constant (finding ``x Const``), which the proof lets take any value, so that part of the claim is looser. Its source has not been traced.
+- ``EQ_UNIT=kt_ctl_flat`` and ``EQ_UNIT=kt_dma_wr_flat``, each with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles. The RTL reference of each holds an unknown constant (finding ``x Const``), which the proof lets take any value, so that part of the claim is looser. Its source has not been traced.
 
 The routed netlists of the other units have not been checked, and no synthesized or routed netlist has been simulated from X.
 
