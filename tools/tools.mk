@@ -20,13 +20,16 @@ CLOCK_GATE     ?=
 
 PNR_UNITS  ?=
 PNR_F      ?= $(RTL_F)
+# A unit takes syn/<unit>.f when there is one, else PNR_F.
+pnr_list    = $(or $(PNR_F_$(1)),$(wildcard syn/$(1).f),$(PNR_F))
 PNR_CONFIG ?= $(REPO_DIR)/syn/config.mk
 
-EQ_UNIT   ?=
-EQ_F      ?= $(PNR_F)
-EQ_PARAMS ?= $(PNR_PARAMS_$(EQ_UNIT))
-EQ_CLOCKS ?= clk
-EQ_RESET  ?=
+EQ_UNIT    ?=
+EQ_F       ?= $(call pnr_list,$(EQ_UNIT))
+EQ_NETLIST ?=
+EQ_PARAMS  ?= $(PNR_PARAMS_$(EQ_UNIT))
+EQ_CLOCKS  ?= clk
+EQ_RESET   ?=
 
 
 # LIBRARIES
@@ -103,7 +106,7 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 pnr-%:
 	@rm -rf $(BUILD_DIR)/pnr/$*
 	@mkdir -p $(BUILD_DIR)/pnr/$*/netlist
-	@$(call gatesyn_run,$(BUILD_DIR)/pnr/$*/netlist/$*,$*,$(PNR_F),$(PNR_PARAMS_$*))
+	@$(call gatesyn_run,$(BUILD_DIR)/pnr/$*/netlist/$*,$*,$(call pnr_list,$*),$(PNR_PARAMS_$*))
 	@test -x "$(LAYPNR)" || { echo "router not found"; exit 1; }
 	MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
 	  DESIGN_NAME=$* WORK_HOME=$(BUILD_ABS)/pnr/$* FLOW_HOME=$(FLOW_HOME) \
@@ -128,6 +131,7 @@ eqcheck:
 	@rm -rf $(EQ_DIR)
 	@mkdir -p $(EQ_DIR)/out
 	@$(call gatesyn_run,$(EQ_DIR)/out/net,$(EQ_UNIT),$(EQ_F),$(EQ_PARAMS),--stages $(EQ_DIR)/out/st)
+	$(if $(EQ_NETLIST),@cp $(EQ_NETLIST) $(EQ_DIR)/out/net.v)
 	@rm -f $(EQ_DIR)/ref.run.json
 	@gatesyn --run-record $(EQ_DIR)/ref.run.json ref --top $(EQ_UNIT) $(addprefix --lib ,$(SYNTH_LIBS)) \
 	  -o $(EQ_DIR)/out/ref.v --findings $(EQ_DIR)/out/ref.findings \
