@@ -36,7 +36,7 @@ Targets not met or not measured
 
 - A 270-RB adaptive job at 64 antennas and 8 layers takes 175,433 cycles with one DFT-s-OFDM layer and 214,749 with two (``make perf``, design figures), against 119,969 per CP-OFDM slot of 273 RBs. The second layer adds 39,316 cycles, about one point per cycle, but the first adds about 56,000. The other 17,000 are close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles), which is a reading of the figures and has not been measured.
 - Adaptive mode with every step promoted is to run no slower than exact mode. It takes 0.4% longer on the full carrier (``make perf``) and 4.0% longer on 24 RBs (``top_promotion_rate``, listed above).
-- The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 3 ps to spare (``make synth``), which is less than the spread of the estimate between runs. Six units miss the clock on the unbuffered netlist. The section below gives the figures per unit.
+- The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 32 ps to spare (``make synth``), but four units miss the clock on the unbuffered netlist, by up to 77.9 ps in the precoder. The full design has not been laid out. The section below gives the figures per unit.
 - The synthesized IDFT netlist is not shown equivalent to its RTL, because the equivalence check ended inconclusive (details below).
 - The transform pass synthesized alone misses the clock on its netlist before placement by 286.9 ps, in the scratch reader, while the synthesis estimate meets it (details below).
 - Unit layouts (``make pnr``) are not complete. Ten units route with no rule error and no negative setup or hold slack at either corner, but the scheduler does not route, and the Gram array at 64 lanes, the step engine and the transform pass are not laid out. Three routed netlists are proved equal to their RTL, and no netlist has been simulated from X. The section "Layout of the units" below gives the figures.
@@ -74,32 +74,34 @@ Rows ``m17`` and ``m22`` have left the table, because the Cholesky MAC lines tha
 Setup slack of the synthesized netlist
 --------------------------------------
 
-``make synth`` on the full-size default build (4.48 million cells) meets 3,125 ps at the slow corner with 3 ps to spare by the synthesis estimate, which counts the buffers that layout adds. The latest path of that estimate runs from the ALPHA register of the step engine's intake into the product of an initializer entry (``u_sme_step.u_load.u_init``), an 18 x 18 multiplier behind the selection of its operands. The margin is smaller than the spread of the estimate between runs, which was some 20 ps on the step engine alone, so another build can miss by a few picoseconds. Timed on the netlist itself with ideal clocks and unbuffered nets, six units miss the clock. The other units and the ports meet it with 325 ps or more.
+``make synth`` on the full-size default build, with every unit including the IDFT, the transform pass, the precoder export and its taps, gives 5.13 million cells (847,355 registers) and 1.04 mm^2 of cell and macro area. By the synthesis estimate, which counts wires, the clock tree and the buffers that layout adds, it meets 3,125 ps at the slow corner with 32 ps to spare. The run took 13 minutes and 18.6 GB of memory on this machine. Timed on the netlist itself with ideal clocks and unbuffered nets, four units miss the clock (total -473.9 ps), and every other unit and the ports meet it:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Slack
+     - Netlist slack
      - Worst path and cause
-   * - ``u_chol``
-     - -393.5 ps
-     - A slice product of the substitution tail, whose final adder synthesis builds as a ripple chain. This run predates the split products of the Cholesky core, which the unit run below measures.
-   * - ``u_sme``
-     - -164.9 ps
-     - Not reported by the full-design run, which lists its ten worst paths only, all in ``u_chol``. Alone the unit had -8.0 ps then and has +97.5 ps since the changes below.
-   * - ``u_sme_step``
-     - -128.7 ps
-     - Not reported by the full-design run. Alone the unit had -378.8 ps then, in the pass that writes Z, and has +83.5 ps since the changes below.
-   * - ``u_gram``
-     - -104.6 ps
-     - Not reported by the full-design run. Alone the unit had +168.0 ps then and has +221.5 ps since the change below, with the array products as its closest paths.
-   * - ``u_bp_sched``
-     - -99.0 ps
-     - Not reported by the full-design run. Alone the unit meets the clock.
+   * - ``g_precoder``
+     - -77.9 ps
+     - A product of the precoder's MAC lanes. The register of a row entry of X drives 20 loads, and one inverter of the smallest size drives 30 of them, ahead of a multiplier whose final adder is a ripple chain.
    * - ``u_demap``
-     - -51.7 ps
-     - Not reported by the full-design run. A lane alone has 169 ps, and the whole unit alone +150.3 ps after the change of its input register below.
+     - -46.6 ps
+     - A partial product of a lane.
+   * - ``g_idft``
+     - -32.2 ps
+     - A product of the IDFT's output normalization (``u_out``).
+   * - ``u_chol``
+     - -2.7 ps
+     - Not in the ten worst paths that the report lists.
+   * - ``u_sme``, ``u_sme_step``, ``u_gram``, ``u_bp_sched``, ``u_pack``
+     - +63.5, +80.7, +189.0, +210.4 and +237.9 ps
+     -
+   * - DMA, ingress, registers, job queue, tile fetch, ports
+     - +719.7 ps or more
+     -
+
+The four misses are set by fan-out on unbuffered nets and by ripple chains that the estimate accepts, which layout buffers and resizes. The unit layouts below, made before the last timing changes, meet the clock at the slow corner with 171.9 ps or more on every routed unit, among them the precoder (+665.2 ps), the IDFT (+693.4 ps) and the demapper lane (+738.4 ps). The full design has not been laid out. Before these changes, and before the IDFT, the transform pass and the precoder export joined ``kt_mud.f``, the same target gave 4.48 million cells, 3 ps of estimate margin, and misses of -393.5 ps in ``u_chol``, -164.9 ps in ``u_sme``, -128.7 ps in ``u_sme_step``, -104.6 ps in ``u_gram``, -99.0 ps in ``u_bp_sched`` and -51.7 ps in ``u_demap``.
 
 Each unit below was also synthesized alone, with the command in its row. Such a run has its own synthesis estimate, and the netlist figure is the worst slack of the unit timed with ideal clocks and unbuffered nets.
 
@@ -139,15 +141,17 @@ Each unit below was also synthesized alone, with the command in its row. Such a 
      - +228 ps
      - Partial products of a lane.
 
-The estimate, not the netlist figure, decides how synthesis builds a path. Wherever its estimate still meets the clock it builds the smallest adder, a ripple chain, so the netlist figures are set by chains that the estimate accepts, and they move by 100 ps or more from run to run. In the step engine every rounding is now split into a stage that shifts and saturates and a stage that adds the rounding bit, P is added in two halves, operand selects are registered ahead of the multipliers, and every operand bit of a multiplier drives one multiplier. Over the seven unit runs of the step engine while these changes went in, the netlist figure went from -378.8 ps to +83.5 ps. The estimate ranged from +22 to +130 ps between runs that differed only in register copies, and in one of them the latest estimated path was the write of P into its 57 kbit of flops, at +28 ps. Each half of each P buffer is now written from a register copy of its own, and the last run has +106 ps. The small-matrix engine's lanes register two copies of their operands, and its Y RAM address needs no adder. The demapper's input register and the gain operands of the small-matrix engine load on every cycle, so the handshake from the unit before no longer enables several hundred flops. The demapper was not synthesized alone before this change. The Gram array registers each beat of its link before writing it into its 115 kbit of operand banks, for the same reason, and its level-5 adder takes its four inputs as two pairs. Its estimate went from +118 ps to +3 ps with the first change alone, on the level-5 adder that it did not touch, and to +52 ps with both. The full-design figures above predate these changes of the step engine, the small-matrix engine, the Gram array, the demapper and the Cholesky core. The full-design run was made before the IDFT, the transform pass, the precoder export and its taps joined ``kt_mud.f``, and the full design has not been synthesized with them. The IDFT, the transform pass and the precoder export were synthesized alone (see below), and the precoder taps not at all.
+The estimate, not the netlist figure, decides how synthesis builds a path. Wherever its estimate still meets the clock it builds the smallest adder, a ripple chain, so the netlist figures are set by chains that the estimate accepts, and they move by 100 ps or more from run to run. In the step engine every rounding is now split into a stage that shifts and saturates and a stage that adds the rounding bit, P is added in two halves, operand selects are registered ahead of the multipliers, and every operand bit of a multiplier drives one multiplier. Over the seven unit runs of the step engine while these changes went in, the netlist figure went from -378.8 ps to +83.5 ps. The estimate ranged from +22 to +130 ps between runs that differed only in register copies, and in one of them the latest estimated path was the write of P into its 57 kbit of flops, at +28 ps. Each half of each P buffer is now written from a register copy of its own, and the last run has +106 ps. The small-matrix engine's lanes register two copies of their operands, and its Y RAM address needs no adder. The demapper's input register and the gain operands of the small-matrix engine load on every cycle, so the handshake from the unit before no longer enables several hundred flops. The demapper was not synthesized alone before this change. The Gram array registers each beat of its link before writing it into its 115 kbit of operand banks, for the same reason, and its level-5 adder takes its four inputs as two pairs. Its estimate went from +118 ps to +3 ps with the first change alone, on the level-5 adder that it did not touch, and to +52 ps with both.
 
-The Cholesky core no longer has such chains. Every wide product of its lanes and tails is split in both operands, so that no partial product has an operand wider than 17 bits (13 x 13 in the lanes, 17 x 9 in the factorization tail and 16 x 12 in the substitution tail), and each multiplier reads operand registers of its own: a copy of both MAC operands per complex partial product, four copies of r 2^k per lane, and a stage of copies of the reciprocal square root in the factorization tail. The pivot test and the normalization now share the first stage of the factorization tail, so both tail latencies and ``make test-chol_rate`` (20.7 and 70.9 cycles per inverse) are unchanged. Before these changes the same unit run gave -293.5 ps and +6 ps. The unit's area grows from 49,591 to 53,044 um^2 and its registers from 41,190 to 45,500. The worst netlist path now lies inside the shared reciprocal square root (``u_factor.u_rsqrt``), and the split products follow at +189.8 ps. A build of the same text with another seed of the synthesis order, run by hand outside make, gave +150.3 ps and +316 ps. The full design has not been synthesized with these changes.
+The Cholesky core no longer has such chains. Every wide product of its lanes and tails is split in both operands, so that no partial product has an operand wider than 17 bits (13 x 13 in the lanes, 17 x 9 in the factorization tail and 16 x 12 in the substitution tail), and each multiplier reads operand registers of its own: a copy of both MAC operands per complex partial product, four copies of r 2^k per lane, and a stage of copies of the reciprocal square root in the factorization tail. The pivot test and the normalization now share the first stage of the factorization tail, so both tail latencies and ``make test-chol_rate`` (20.7 and 70.9 cycles per inverse) are unchanged. Before these changes the same unit run gave -293.5 ps and +6 ps. The unit's area grows from 49,591 to 53,044 um^2 and its registers from 41,190 to 45,500. The worst netlist path now lies inside the shared reciprocal square root (``u_factor.u_rsqrt``), and the split products follow at +189.8 ps. A build of the same text with another seed of the synthesis order, run by hand outside make, gave +150.3 ps and +316 ps.
 
 
 Layout of the units
 -------------------
 
 Each unit is synthesized alone and laid out by the stock flow with ``syn/config.mk`` and ``syn/constraints.sdc`` at 3,125 ps, and timed after routing on the extracted wires at the slow (WC) and fast (BC) ASAP7 corners. Every unit is run by ``make pnr PNR_UNITS=<unit>``, with the Gram array at 64 lanes and the Cholesky core with three contexts (``PNR_PARAMS_<unit>`` in the Makefile). The cell count leaves out taps and fill. A routed unit has every signal net with a wire, and the router's rule and antenna counts are zero.
+
+The layouts were made on the RTL from before the timing changes of the Cholesky core, the small-matrix engine, the demapper lane and the IDFT described in the section above. Those four units have not been laid out again since.
 
 .. list-table::
    :header-rows: 1
@@ -263,7 +267,7 @@ Weaknesses
   - A fill that writes each input point at the address that the drain has just read. The drain reads in output order, so the buffer order is permuted anew for every transform, and a change of length must restart that chain of permutations without a gap. A third buffer (379 kbit in all) avoids the chain, because fill and drain then use separate buffers.
   - Block-floating-point headroom gathered per pass instead of per stage buffer, and checkers rewritten for one shared engine.
 - The IDFT has 178 multipliers, the largest of 21 x 19 bits, 48 in each of the first three stages and 32 in the last. A stage has as many butterfly lanes as its largest radix (10, 10, 10 and 6), and a transform whose radix at that stage is smaller leaves the other lanes idle.
-- The IDFT is in ``kt_mud.f`` inside the transform pass, and ``make elab`` passes with it. The full-design ``make synth`` has not been run with it. ``make lint`` also lints it on its own (``lint-idft``). Synthesized alone (``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``), its netlist before placement meets the 3,125 ps clock with 27.4 ps worst slack, and the synthesis estimate with wires, clock tree and buffers meets it with 9 ps. Hold has not been timed and the unit has not been laid out. The equivalence check of its synthesized netlist starts from reset, lets the RTL power up in any state and compares the RAM macros at their pins only. On the current RTL, with 21-bit values and two-scale buffer words, the check ended inconclusive when its budget ran out after 41 minutes, so the IDFT netlist is not shown equivalent.
+- The IDFT is in ``kt_mud.f`` inside the transform pass, and ``make elab`` passes with it. The full-design ``make synth`` includes it (below). ``make lint`` also lints it on its own (``lint-idft``). Synthesized alone (``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``), its netlist before placement meets the 3,125 ps clock with 27.4 ps worst slack, and the synthesis estimate with wires, clock tree and buffers meets it with 9 ps. The layout below (``kt_idft_flat``) was made on the RTL before the 21-bit values. The equivalence check of its synthesized netlist starts from reset, lets the RTL power up in any state and compares the RAM macros at their pins only. On the current RTL, with 21-bit values and two-scale buffer words, the check ended inconclusive when its budget ran out after 41 minutes, so the IDFT netlist is not shown equivalent.
 - The IDFT's timing rests on register copies that carry the ``keep`` attribute. A flow that ignores the attribute merges the copies into registers of high fanout, and the unit then misses the clock again. The copies cost about 3,100 registers and 2% of the unit's area.
 - The IDFT's slack is small against the spread of synthesis results, because the synthesis tool trades spare time for area across the whole unit. Widening the butterfly hold registers alone moved the worst slack of a path in the output buffer, which that change does not touch, from 143.0 to 96.5 ps (``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``). Since the values between stages grew to 21 bits, the estimate leaves 9 ps, and the worst netlist slack of the last stage moved between -36.5 and +96.1 ps with changes of the lane product split alone.
 - Synthesis of the IDFT reports six nets that drive many register inputs, the largest 370 of them, and leaves their buffers to layout.
@@ -295,7 +299,7 @@ Weaknesses
 - The precoder test takes X as the correctly rounded inverse of A' in most RBs. Only 12 RBs take the Cholesky engine's inverse (from the C++ model), and for those the error is measured (at most 0.30 of the bound on 9 of them) but no bound is stated.
 - The precoder reads the lower triangle of X from the full rows that the link delivers. This equals the specification's ``conj(X_ij)`` for every value of the symmetric 18-bit format, and would differ only for a component of -2^17, which no unit produces.
 - The precoder has 32 complex MAC lanes, against about 16 in the architecture, because (64, 16) needs 16,384 complex MACs per RB within 984 cycles. At eight layers or fewer half of them are idle.
-- Synthesized alone, the precoder meets the clock before placement with 61.5 ps to spare, but the synthesis tool's layout estimate leaves only 10 ps. It has not been laid out, and the full-design ``make synth`` has not been run since it joined ``kt_mud.f``. Its slot RAMs are 32 and 16 words deep, so they fill only part of each 64-word macro (154 macros, 8,691 um^2).
+- Synthesized alone, the precoder meets the clock before placement with 61.5 ps to spare, but the synthesis tool's layout estimate leaves only 10 ps. Its layout (``kt_precoder_flat``, below) meets both corners, and in the full-design ``make synth`` its MAC products miss by 77.9 ps on the unbuffered netlist. Its slot RAMs are 32 and 16 words deep, so they fill only part of each 64-word macro (154 macros, 8,691 um^2).
 - The precoder export has no formal proof.
 - A ``FAILED`` subcarrier 6 cannot be produced from the ports (see the design review), so the ``FAILED`` header and the zero block of such an RB are checked only in ``model_selftest`` and ``precoder``. ``top_precoder`` reaches ``LOADED``, zero columns (one layer and every layer), ``CLIP_CHANNEL``, a passing step and a promoted step at subcarrier 6, and fails if any of them is missed.
 - The top-level precoder tests hold the design's blocks bit-exact against the job model, which forms them with the same stage functions that the unit test checks (``kt_model_precoder``). Only ``top_precoder_conjugate`` holds the blocks against the floating-point model, on its own jobs. It prints their error against the double-precision ``conj(H A^-1)`` without a limit, because the bound of ``doc/arithmetic.rst`` assumes a correctly rounded inverse and the Cholesky engine adds its own error.
