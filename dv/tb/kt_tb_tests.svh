@@ -707,23 +707,57 @@
     if (precoder_built()) perf_precoder(per_slot);
   endtask
 
-  task automatic run_test(input string name);
-    bit found;
-    case (name)
-      "top_smoke": test_smoke();
-      "top_random": test_random();
-      "top_errors": test_errors();
-      "top_reset": test_reset();
-      "top_regs": test_regs();
-      "top_case": test_case();
-      "top_modes": test_modes();
-      "top_promotion_rate": test_promotion_rate();
-      "perf": test_perf();
-      default: begin
-        run_jobpath_test(name, found);
-        if (!found) run_dfts_test(name, found);
-        if (!found) run_precoder_test(name, found);
-        if (!found) $fatal(1, "[tb] unknown test %s", name);
-      end
-    endcase
-  endtask
+  // TEST PROCESSES
+  initial begin
+    enter_test_process();
+    if (test_is("top_smoke")) test_smoke();
+    leave_test_process();
+  end
+
+  initial begin
+    enter_test_process();
+    if (test_is("top_random")) test_random();
+    leave_test_process();
+  end
+
+  initial begin
+    enter_test_process();
+    if (test_is("top_errors")) test_errors();
+    leave_test_process();
+  end
+
+  initial begin
+    enter_test_process();
+    if (test_is("top_reset")) test_reset();
+    leave_test_process();
+  end
+
+  initial begin
+    enter_test_process();
+    if (test_is("top_regs")) test_regs();
+    leave_test_process();
+  end
+
+  initial begin
+    enter_test_process();
+    if (test_is("top_case")) test_case();
+    leave_test_process();
+  end
+
+  initial begin
+    enter_test_process();
+    if (test_is("top_modes")) test_modes();
+    leave_test_process();
+  end
+
+  initial begin
+    enter_test_process();
+    if (test_is("top_promotion_rate")) test_promotion_rate();
+    leave_test_process();
+  end
+
+  initial begin
+    enter_test_process();
+    if (test_is("perf")) test_perf();
+    leave_test_process();
+  end

@@ -529,17 +529,51 @@
     abort_backpressure_phase(24, 20);
   endtask
 
-  task automatic run_jobpath_test(input string name, output bit found);
-    found = 1;
-    case (name)
-      "top_rlast": test_rlast();
-      "top_status_fail": test_status_fail();
-      "top_write_timeout": test_write_timeout(0, 1);
-      "top_write_b_timeout": test_write_timeout(2, 2);
-      "top_irq_race": test_irq_race();
-      "top_regs_fields": test_regs_fields();
-      "top_reset_points": test_reset_points();
-      "top_abort_backpressure": test_abort_backpressure();
-      default: found = 0;
-    endcase
-  endtask
+  // TEST PROCESSES
+  initial begin
+    enter_test_process();
+    if (test_is("top_rlast")) test_rlast();
+    leave_test_process();
+  end
+
+  initial begin
+    enter_test_process();
+    if (test_is("top_status_fail")) test_status_fail();
+    leave_test_process();
+  end
+
+  initial begin
+    enter_test_process();
+    if (test_is("top_write_timeout")) test_write_timeout(0, 1);
+    leave_test_process();
+  end
+
+  initial begin
+    enter_test_process();
+    if (test_is("top_write_b_timeout")) test_write_timeout(2, 2);
+    leave_test_process();
+  end
+
+  initial begin
+    enter_test_process();
+    if (test_is("top_irq_race")) test_irq_race();
+    leave_test_process();
+  end
+
+  initial begin
+    enter_test_process();
+    if (test_is("top_regs_fields")) test_regs_fields();
+    leave_test_process();
+  end
+
+  initial begin
+    enter_test_process();
+    if (test_is("top_reset_points")) test_reset_points();
+    leave_test_process();
+  end
+
+  initial begin
+    enter_test_process();
+    if (test_is("top_abort_backpressure")) test_abort_backpressure();
+    leave_test_process();
+  end

@@ -609,6 +609,45 @@ module kt_tb_top #(
 `include "kt_tb_tests_dfts.svh"
 `include "kt_tb_tests_prec.svh"
 
+  // TEST PROCESSES
+  // Tests run in processes of their own, one per test or per group, because Verilator compiles
+  // every process into one C++ function and a single process holding all tests took most of the
+  // build time. A process registers at time zero, waits for the start and ends whether or not
+  // it ran the test.
+  bit          test_go = 0;
+  bit          test_found = 0;
+  int unsigned test_processes = 0;
+  int unsigned processes_ended = 0;
+
+  task automatic enter_test_process();
+    test_processes++;
+    wait (test_go);
+  endtask
+
+  function automatic bit test_is(input string name);
+    if (test_name == name) test_found = 1;
+    return test_name == name;
+  endfunction
+
+  function automatic void leave_test_process(input bit found = 0);
+    test_found |= found;
+    processes_ended++;
+  endfunction
+
+  initial begin
+    bit found;
+    enter_test_process();
+    run_dfts_test(test_name, found);
+    leave_test_process(found);
+  end
+
+  initial begin
+    bit found;
+    enter_test_process();
+    run_precoder_test(test_name, found);
+    leave_test_process(found);
+  end
+
   // MAIN
   initial begin
     int unsigned seed;
@@ -622,7 +661,9 @@ module kt_tb_top #(
     registry_clear();
     u_clkrst.reset(16);
     @(posedge clk);
-    run_test(test_name);
+    test_go = 1;
+    wait (processes_ended == test_processes);
+    if (!test_found) $fatal(1, "[tb] unknown test %s", test_name);
     u_clkrst.wait_cycles(50);
     final_sweep();
     if (re_errors != 0) fail($sformatf("%0d equalized-symbol mismatches on the monitor", re_errors));
