@@ -614,14 +614,23 @@ module kt_tb_top #(
   // every process into one C++ function and a single process holding all tests took most of the
   // build time. A process registers at time zero, waits for the start and ends whether or not
   // it ran the test.
+  //
+  // Every process seeds its own random generator from +seed, since the four-state simulator
+  // gives each process a generator of its own. All of them have seeded before the test draws its
+  // first number, so that a simulator with one shared generator gives the same stream.
+  int unsigned test_seed = 1;
   bit          test_go = 0;
   bit          test_found = 0;
   int unsigned test_processes = 0;
+  int unsigned processes_seeded = 0;
   int unsigned processes_ended = 0;
 
   task automatic enter_test_process();
     test_processes++;
     wait (test_go);
+    void'($urandom(test_seed));
+    processes_seeded++;
+    wait (processes_seeded == test_processes);
   endtask
 
   function automatic bit test_is(input string name);
@@ -650,11 +659,9 @@ module kt_tb_top #(
 
   // MAIN
   initial begin
-    int unsigned seed;
-    seed = 1;
-    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if ($value$plusargs("seed=%d", test_seed)) void'($urandom(test_seed));
     void'($value$plusargs("test=%s", test_name));
-    $display("[tb] test %s seed %0d", test_name, seed);
+    $display("[tb] test %s seed %0d", test_name, test_seed);
     if ($test$plusargs("minimal_build") && (KT_HAS_IDFT || KT_HAS_PRECODER))
       fail("+minimal_build given to a testbench of the default build");
     kt_model_reset();
