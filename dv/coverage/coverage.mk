@@ -1,10 +1,13 @@
 # COVERAGE
 COV_DIR             := $(BUILD_DIR)/coverage
-COV_TESTS           ?= $(TOP_TESTS) $(UNIT_TESTS)
+COV_TESTS           ?= $(filter-out top_smoke_verilator,$(TOP_TESTS)) $(UNIT_TESTS)
 COV_MIN             ?= 90
 VERILATOR_COVERAGE  ?= verilator_coverage
 COV_VERILATOR_FLAGS := $(VERILATOR_FLAGS) --coverage-line --coverage-user
 
+# top_smoke_verilator is left out, because it is top_smoke in Verilator on a testbench build of
+# its own, and top_smoke runs the same seed on the shared build here.
+#
 # Tests that never end a simulation with $finish, so they can write no coverage data: the model's
 # self-tests, case runs, conjugate check and header check are plain C++ or Python, every run of
 # bfm_checker_faults is meant to stop on an assertion, and top_smoke_fourstate and chol_fourstate
