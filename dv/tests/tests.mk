@@ -23,9 +23,12 @@ CORNER_CASES := corner_identical_users corner_zero_column corner_near_far corner
 TOP_TESTS += top_smoke top_random top_errors top_reset top_regs top_corners top_accuracy top_llr_order
 TOP_TESTS += top_modes top_promotion_rate top_accuracy_modes top_robustness top_boundary_step top_review_modes
 
-$(TOP_TB): $(TOP_TB_DEPS)
+# The generated files are compiled one by one rather than in groups, so that kt_tb_opt.mk can
+# compile the files of the test processes without optimization.
+$(TOP_TB): $(TOP_TB_DEPS) dv/tb/kt_tb_opt.mk
 	mkdir -p $(TOP_TB_DIR)
-	$(VERILATOR) $(VERILATOR_FLAGS) $(KT_MODEL_DPI_FLAGS) --top-module kt_tb_top -Mdir $(TOP_TB_DIR) -o sim \
+	$(VERILATOR) $(VERILATOR_FLAGS) $(KT_MODEL_DPI_FLAGS) --output-groups 0 \
+	    -MAKEFLAGS '-f $(abspath dv/tb/kt_tb_opt.mk)' --top-module kt_tb_top -Mdir $(TOP_TB_DIR) -o sim \
 	    $(TOP_SOURCES)
 
 .PHONY: top-tb test-top_smoke test-top_random test-top_errors test-top_reset test-top_regs \
