@@ -15,15 +15,23 @@ COV_VERILATOR_FLAGS := $(VERILATOR_FLAGS) --coverage-line --coverage-user
 COV_NO_DATA := model_selftest model_idft_saturation model_cases float_model regs_header bfm_checker_faults \
                top_smoke_fourstate chol_fourstate model_precoder_conjugate
 
-# The top-level tests share one testbench build, the minimal-build tests and the BFM tests one
-# each. These are made first, so that the tests can then run side by side under make -j without
-# building. Every
-# unit test gets its own build folder, because some share one in the normal run (chol and
-# chol_rate).
+# The top-level tests share one testbench build, the minimal-build tests (named top_min_*) and the
+# BFM tests (bfm_*) one each. Each group waits for its own build only, so that the top-level tests
+# start while the other two builds are made, and the tests of a group run side by side under make
+# -j without building. Every unit test gets its own build folder, because some share one in the
+# normal run (chol and chol_rate).
 COV_TOP     := $(filter $(TOP_TESTS),$(COV_TESTS))
+COV_TOP_MIN := $(filter top_min_%,$(COV_TOP))
+COV_TOP_BFM := $(filter bfm_%,$(COV_TOP))
+COV_TOP_TB  := $(filter-out $(COV_TOP_MIN) $(COV_TOP_BFM),$(COV_TOP))
 COV_UNIT    := $(filter-out $(TOP_TESTS),$(COV_TESTS))
-COV_RUNS    := $(addprefix cov-run-top-,$(COV_TOP)) $(addprefix cov-run-,$(COV_UNIT))
+COV_RUNS    := $(addprefix cov-run-top-,$(COV_TOP_TB) $(COV_TOP_MIN) $(COV_TOP_BFM)) \
+               $(addprefix cov-run-,$(COV_UNIT))
 COV_TOP_ENV := BUILD_DIR=$(COV_DIR)/top SIM=verilator 'VERILATOR_FLAGS=$(COV_VERILATOR_FLAGS)'
+
+COV_BUILD_top_tb       := $(COV_DIR)/top/top_tb/sim
+COV_BUILD_top_min      := $(COV_DIR)/top/top_min/sim
+COV_BUILD_bfm_selftest := $(COV_DIR)/top/bfm_selftest/bfm_selftest
 
 # RUN ONE TEST
 # The run option gets a fresh file name from mktemp for every simulator run, because one test
@@ -39,19 +47,24 @@ if [ $$status = 0 ]; then verdict=PASS; else verdict=FAIL; fi; \
 printf '%-6s %-28s %6d s  %s\n' $$verdict $(1) $$(($$(date +%s) - start)) $(COV_DIR)/data/$(1)/test.log
 endef
 
-.PHONY: coverage cov-build-top $(COV_RUNS)
+.PHONY: coverage cov-build-top_tb cov-build-top_min cov-build-bfm_selftest $(COV_RUNS)
 
 coverage: $(COV_RUNS)
 	python3 dv/coverage/report.py --dir $(COV_DIR) --min $(COV_MIN) --tool $(VERILATOR_COVERAGE) \
 	    --no-data '$(COV_NO_DATA)' $(COV_TESTS)
 
-cov-build-top:
+cov-build-top_tb cov-build-top_min cov-build-bfm_selftest: cov-build-%:
 	mkdir -p $(COV_DIR)/top
-	$(MAKE) -s $(COV_TOP_ENV) $(COV_DIR)/top/top_tb/sim $(COV_DIR)/top/top_min/sim \
-	    $(COV_DIR)/top/bfm_selftest/bfm_selftest \
-	    > $(COV_DIR)/top/build.log 2>&1 || { tail -n 20 $(COV_DIR)/top/build.log; exit 1; }
+	$(MAKE) -s $(COV_TOP_ENV) $(COV_BUILD_$*) > $(COV_DIR)/top/build_$*.log 2>&1 || \
+	    { tail -n 20 $(COV_DIR)/top/build_$*.log; exit 1; }
 
-$(addprefix cov-run-top-,$(COV_TOP)): cov-run-top-%: cov-build-top
+$(addprefix cov-run-top-,$(COV_TOP_TB)): cov-run-top-%: cov-build-top_tb
+	@$(call cov_run,$*,top)
+
+$(addprefix cov-run-top-,$(COV_TOP_MIN)): cov-run-top-%: cov-build-top_min
+	@$(call cov_run,$*,top)
+
+$(addprefix cov-run-top-,$(COV_TOP_BFM)): cov-run-top-%: cov-build-bfm_selftest
 	@$(call cov_run,$*,top)
 
 $(addprefix cov-run-,$(COV_UNIT)): cov-run-%:
