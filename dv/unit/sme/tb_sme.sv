@@ -818,7 +818,9 @@ module tb_sme;
       skipped_before = skipped;
       valid_percent = 100;
       ready_percent = 30 + 10 * (round % 8);
-      stat_ready_percent = ready_percent;
+      // every other round holds the records back, so that the victim's records wait behind
+      // another job's and reach the head of the record FIFO after the abort
+      stat_ready_percent = (round % 2 == 1) ? 2 : ready_percent;
       submit($urandom_range(KtMaxLayers, 1), 2, 1'b0, others);
       submit($urandom_range(KtMaxLayers, 1), $urandom_range(5, 1), 1'b1, victim);
       submit($urandom_range(KtMaxLayers, 1), 2, 1'b0, others);
