@@ -29,7 +29,7 @@ Failing tests
 Missing features
 ----------------
 
-No feature of the specification is missing from the default build. Every unit, the IDFT with its transform pass and the precoder export included, runs at the top level, and ``.ci/run`` runs the formal proofs with the other checks. ``make coverage`` stays outside ``.ci/run``, because its last full run on the merged design failed (below).
+No feature of the specification is missing from the default build. Every unit, the IDFT with its transform pass and the precoder export included, runs at the top level, and ``.ci/run`` runs the formal proofs and ``make coverage`` with the other checks.
 
 Targets not met or not measured
 -------------------------------
@@ -44,11 +44,11 @@ Targets not met or not measured
 Coverage and mutants
 --------------------
 
-``make -j4 coverage JOBS=4`` on the merged design measured 98.8% of the RTL's lines (6,491 of 6,567) and 98.4% of its branches (2,076 of 2,110), above the 90% asked for, and hit 143 of the 147 cover points of the checkers, so the target failed. It took 49 minutes on this machine, most of them for the Verilator build of the top-level testbench. The four misses have been dealt with since, but the full run has not been repeated, so whether it now passes is not known. Coverage stays outside ``.ci/run`` until it does.
+``make -j4 coverage JOBS=2`` on the merged design measured 98.9% of the RTL's lines (6,747 of 6,824) and 98.4% of its branches (2,095 of 2,128), above the 90% asked for, and hit all 149 cover points of the checkers, so the target is met and ``.ci/run`` runs it. The run took 25 minutes on this machine, seven of them beside a ``make test``. In that run the unit test ``sme`` no longer reached ``c_record_discarded``, because the engine's changed latencies moved the aborts, so every other abort round of ``sme`` now holds the records back. The figures above are that run with ``sme`` run again after the change (``make cov-run-sme``), which hits the point twice in each of its two runs. The four cover points missed and the unit test that failed in the run before were dealt with as follows:
 
 - The unit test ``dfts_pass`` failed under Verilator, with wrong rho_bar and LLR scales from cycle 94 on. The RTL was not at fault. The testbench lowered the tap's valid after a beat and raised it again for the next beat in the same time step, both with nonblocking assignments from one suspended process. The Verilator release in use (5.052) keeps the first of two such writes, where the language keeps the last, so every beat that followed another without a gap was hidden and the sums of mu missed most of their terms. The testbench now writes each driven signal at most once per clock edge. Its comparisons use ``!==`` and it reports unknown handshakes and fields, so no unknown value passes a check in the four-state run, and it fails on any error (before, it failed only past 20 errors). It passes in both simulators, and ``make coverage COV_TESTS="dfts_pass prec_tap"`` hits ``c_beat_stalled``, and ``top_dfts_backpressure`` reaches it at the top level (55,878 cycles in the coverage build of the top-level testbench, run alone at seed 1).
 - The new unit test ``prec_tap`` hits ``c_buffer_full``, ``c_link_held_by_tap`` and ``c_drop_behind_inverse`` of the channel tap in the same run, with every line and branch of the tap. No top-level test reaches the three, and the first two cannot be reached from the ports. A channel stays in the tap buffer only while its subcarrier is between the two taps, where the window and the Gram array hold about 70 subcarriers, so at 64 antennas no more than seven channels (224 beats) wait there. ``top_precoder_backpressure`` stops the write port for 300 to 3,000 cycles at a time and ``top_precoder_abort`` for 12,000 cycles around an abort, and the buffer peaks at 192 and 200 of its 256 beats, with the link never held by the tap.
-- Cover point ``c_drop_behind_inverse`` of the channel tap is not reached. ``top_precoder_abort`` aborts an export job while the write port is stopped and the channels of four or five of its RBs wait in the tap buffer, with the next export job right behind it. Once the port opens, the tap drops those channels at one per 33 cycles, and the key of the next job's first inverse arrives too late to be seen behind any of them. In the 12 aborts of seeds 1 and 2 it arrived during the last drop once (14 cycles before its end), in the cycle the last drop ended or one cycle later five times, and 32 to 327 cycles later in the other six, where the next job has more antennas, layers or an approximate mode. That the key so often arrives exactly as the last drop ends suggests that the next inverse waits for the drops, which would leave the cover point unreachable from the ports. The timing figures come from a monitor of the cover conditions that was bound to the tap for these four-state runs and is not committed. The coverage build counts no hit of the point in ``top_precoder_abort`` at seed 1 either.
+- Cover point ``c_drop_behind_inverse`` of the channel tap is not reached at the top level. ``top_precoder_abort`` aborts an export job while the write port is stopped and the channels of four or five of its RBs wait in the tap buffer, with the next export job right behind it. Once the port opens, the tap drops those channels at one per 33 cycles, and the key of the next job's first inverse arrives too late to be seen behind any of them. In the 12 aborts of seeds 1 and 2 it arrived during the last drop once (14 cycles before its end), in the cycle the last drop ended or one cycle later five times, and 32 to 327 cycles later in the other six, where the next job has more antennas, layers or an approximate mode. That the key so often arrives exactly as the last drop ends suggests that the next inverse waits for the drops, which would leave the cover point unreachable from the ports. The timing figures come from a monitor of the cover conditions that was bound to the tap for these four-state runs and is not committed. The coverage build counts no hit of the point in ``top_precoder_abort`` at seed 1 either.
 
 ``make formal`` passes its 15 tasks on the merged design and runs in ``.ci/run``.
 
