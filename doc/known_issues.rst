@@ -39,7 +39,7 @@ Targets not met or not measured
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 32 ps to spare (``make synth``), but four units miss the clock on the unbuffered netlist, by up to 77.9 ps in the precoder. The full design has not been laid out. The section below gives the figures per unit.
 - The synthesized IDFT netlist is not shown equivalent to its RTL, because the equivalence check ended inconclusive (details below).
 - The transform pass synthesized alone misses the clock on its netlist before placement by 286.9 ps, in the scratch reader, while the synthesis estimate meets it (details below).
-- Unit layouts (``make pnr``) are not complete. Ten units route with no rule error and no negative setup or hold slack at either corner, but the scheduler does not route, and the Gram array at 64 lanes, the step engine and the transform pass are not laid out. Three routed netlists are proved equal to their RTL, and no netlist has been simulated from X. The section "Layout of the units" below gives the figures.
+- Unit layouts (``make pnr``) are not complete. Eleven units, the Gram array at 64 lanes among them, route with no rule error and no negative setup or hold slack at either corner, but the scheduler does not route, and the step engine and the transform pass are not laid out. Three routed netlists are proved equal to their RTL, and no netlist has been simulated from X. The section "Layout of the units" below gives the figures.
 
 Coverage and mutants
 --------------------
@@ -101,7 +101,7 @@ Setup slack of the synthesized netlist
      - +719.7 ps or more
      -
 
-The four misses are set by fan-out on unbuffered nets and by ripple chains that the estimate accepts, which layout buffers and resizes. The unit layouts below, made before the last timing changes, meet the clock at the slow corner with 171.9 ps or more on every routed unit, among them the precoder (+665.2 ps), the IDFT (+693.4 ps) and the demapper lane (+738.4 ps). The full design has not been laid out. Before these changes, and before the IDFT, the transform pass and the precoder export joined ``kt_mud.f``, the same target gave 4.48 million cells, 3 ps of estimate margin, and misses of -393.5 ps in ``u_chol``, -164.9 ps in ``u_sme``, -128.7 ps in ``u_sme_step``, -104.6 ps in ``u_gram``, -99.0 ps in ``u_bp_sched`` and -51.7 ps in ``u_demap``.
+The four misses are set by fan-out on unbuffered nets and by ripple chains that the estimate accepts, which layout buffers and resizes. The unit layouts below, most of them made before the last timing changes, meet the clock at the slow corner with 171.9 ps or more on every routed unit, among them the precoder (+665.2 ps), the IDFT (+693.4 ps) and the demapper lane (+738.4 ps). The full design has not been laid out. Before these changes, and before the IDFT, the transform pass and the precoder export joined ``kt_mud.f``, the same target gave 4.48 million cells, 3 ps of estimate margin, and misses of -393.5 ps in ``u_chol``, -164.9 ps in ``u_sme``, -128.7 ps in ``u_sme_step``, -104.6 ps in ``u_gram``, -99.0 ps in ``u_bp_sched`` and -51.7 ps in ``u_demap``.
 
 Each unit below was also synthesized alone, with the command in its row. Such a run has its own synthesis estimate, and the netlist figure is the worst slack of the unit timed with ideal clocks and unbuffered nets.
 
@@ -151,7 +151,7 @@ Layout of the units
 
 Each unit is synthesized alone and laid out by the stock flow with ``syn/config.mk`` and ``syn/constraints.sdc`` at 3,125 ps, and timed after routing on the extracted wires at the slow (WC) and fast (BC) ASAP7 corners. Every unit is run by ``make pnr PNR_UNITS=<unit>``, with the Gram array at 64 lanes and the Cholesky core with three contexts (``PNR_PARAMS_<unit>`` in the Makefile). The cell count leaves out taps and fill. A routed unit has every signal net with a wire, and the router's rule and antenna counts are zero.
 
-The layouts were made on the RTL from before the timing changes of the Cholesky core, the small-matrix engine, the demapper lane and the IDFT described in the section above. Those four units have not been laid out again since.
+The layouts were made on the RTL from before the timing changes of the Cholesky core, the small-matrix engine, the demapper lane and the IDFT described in the section above, and those four units have not been laid out again since. The Gram array was laid out on the RTL with its changes, alone on a machine that ran only ``.ci/run`` beside it, with ``JOBS=2``, in about 30 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -211,11 +211,15 @@ The layouts were made on the RTL from before the timing changes of the Cholesky 
      - 259,672 nets, 0 open, 0 rule errors
      - +693.4 / +1,508.8 ps, TNS 0 / 0
      - +47.5 / +18.9 ps, TNS 0 / 0
+   * - ``kt_gram_flat`` (64 lanes)
+     - 760,698 (20)
+     - 803,410 nets, 0 open, 0 rule errors
+     - +572.0 / +1,866.9 ps, TNS 0 / 0
+     - +53.5 / +13.5 ps, TNS 0 / 0
 
 The units that are not finished:
 
 - The scheduler (``kt_bp_sched_flat``) does not route. Its 109,823 cells and 112 register-file macros (98 of 128 x 64, 14 of 32 x 46) are placed, and after global routing it has +1,164.6 ps of setup and +0.05 ps of hold slack, worst over both corners. The detailed router stops with 10,677 rule errors and unrouted nets, almost all of them spacing errors on M4 where a signal wire meets the power pins beside a signal pin on the edge of a register-file macro. The floorplan settings that give these macros pin access have not been found.
-- The Gram array at 64 lanes (``kt_gram_flat``, 656,859 cells and 144,765 registers after synthesis, no macros) was stopped by the machine running out of memory during clock tree synthesis, and has not been laid out since.
 - The step engine (``kt_sme_step_flat``) synthesizes to 1.07 million cells, 154,142 of them registers, and its layout was stopped in placement for lack of time.
 - The transform pass has no flat-port wrapper in ``syn/`` and is not laid out.
 
