@@ -39,6 +39,7 @@ Targets not met or not measured
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 32 ps to spare (``make synth``), but four units miss the clock on the unbuffered netlist, by up to 77.9 ps in the precoder. The full design has not been laid out. The section below gives the figures per unit.
 - The synthesized IDFT netlist is not shown equivalent to its RTL, because the equivalence check ended inconclusive (details below).
 - The transform pass synthesized alone misses the clock on its netlist before placement by 286.9 ps, in the scratch reader, while the synthesis estimate meets it (details below).
+- A run of ``.ci/run`` on a clean clone took 36 minutes on this machine (8 cores), against the half hour it aims at. The steps were not timed one by one.
 - Unit layouts (``make pnr``) are not complete. Eleven units, the Gram array at 64 lanes among them, route with no rule error and no negative setup or hold slack at either corner, but the scheduler does not route, and the step engine and the transform pass are not laid out. Three routed netlists are proved equal to their RTL, and no netlist has been simulated from X. The section "Layout of the units" below gives the figures.
 
 Coverage and mutants
