@@ -230,7 +230,7 @@ The packer missed hold at the slow corner by 4.6 ps (TNS -6.6 ps) on its first l
 
 We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners, so the input hold check and the output setup check are pessimistic. The input setup check is optimistic by the spread of the insertion delay between the corners and across the unit's registers.
 
-``make eqcheck`` with ``EQ_NETLIST`` set to the routed ``6_final.v`` proves three routed units equal to their RTL:
+The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST`` set to the routed ``6_final.v``, proves three routed units equal to their RTL:
 
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset.
 - ``EQ_UNIT=kt_ctl_flat`` and ``EQ_UNIT=kt_dma_wr_flat``, each with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles. The RTL reference of each holds an unknown constant (finding ``x Const``), which the proof lets take any value, so that part of the claim is looser. Its source has not been traced.
