@@ -87,69 +87,41 @@ module tb_dfts_mux;
   int sme_percent = 0;
   int ready_percent = 100;
 
-  always @(posedge clk) begin
+  task automatic drive_source(virtual kt_re_if link, ref beat_t queue[$], ref beat_t shown[$],
+                              input int percent);
     logic  valid_next;
     beat_t beat_next;
-    valid_next = pass_link.valid;
+    valid_next = link.valid;
     beat_next  = '{
-        tag: pass_link.tag,
-        sc: pass_link.sc,
-        symbol: pass_link.symbol,
-        job_last: pass_link.job_last,
-        transform: pass_link.transform,
-        lane: pass_link.lane
+        tag: link.tag,
+        sc: link.sc,
+        symbol: link.symbol,
+        job_last: link.job_last,
+        transform: link.transform,
+        lane: link.lane
     };
     if (!rst_n) begin
       valid_next = 1'b0;
-      pass_shown.delete();
+      shown.delete();
     end else begin
-      if (pass_link.valid && pass_link.ready) valid_next = 1'b0;
-      if (!valid_next && pass_queue.size() != 0 && $urandom_range(0, 99) < pass_percent) begin
-        beat_next  = pass_queue.pop_front();
+      if (link.valid && link.ready) valid_next = 1'b0;
+      if (!valid_next && queue.size() != 0 && $urandom_range(0, 99) < percent) begin
+        beat_next  = queue.pop_front();
         valid_next = 1'b1;
-        pass_shown.push_back(beat_next);
+        shown.push_back(beat_next);
       end
     end
-    pass_link.valid <= valid_next;
-    pass_link.tag <= beat_next.tag;
-    pass_link.sc <= beat_next.sc;
-    pass_link.symbol <= beat_next.symbol;
-    pass_link.job_last <= beat_next.job_last;
-    pass_link.transform <= beat_next.transform;
-    pass_link.lane <= beat_next.lane;
-  end
+    link.valid <= valid_next;
+    link.tag <= beat_next.tag;
+    link.sc <= beat_next.sc;
+    link.symbol <= beat_next.symbol;
+    link.job_last <= beat_next.job_last;
+    link.transform <= beat_next.transform;
+    link.lane <= beat_next.lane;
+  endtask
 
-  always @(posedge clk) begin
-    logic  valid_next;
-    beat_t beat_next;
-    valid_next = sme_link.valid;
-    beat_next  = '{
-        tag: sme_link.tag,
-        sc: sme_link.sc,
-        symbol: sme_link.symbol,
-        job_last: sme_link.job_last,
-        transform: sme_link.transform,
-        lane: sme_link.lane
-    };
-    if (!rst_n) begin
-      valid_next = 1'b0;
-      sme_shown.delete();
-    end else begin
-      if (sme_link.valid && sme_link.ready) valid_next = 1'b0;
-      if (!valid_next && sme_queue.size() != 0 && $urandom_range(0, 99) < sme_percent) begin
-        beat_next  = sme_queue.pop_front();
-        valid_next = 1'b1;
-        sme_shown.push_back(beat_next);
-      end
-    end
-    sme_link.valid <= valid_next;
-    sme_link.tag <= beat_next.tag;
-    sme_link.sc <= beat_next.sc;
-    sme_link.symbol <= beat_next.symbol;
-    sme_link.job_last <= beat_next.job_last;
-    sme_link.transform <= beat_next.transform;
-    sme_link.lane <= beat_next.lane;
-  end
+  always @(posedge clk) drive_source(pass_link, pass_queue, pass_shown, pass_percent);
+  always @(posedge clk) drive_source(sme_link, sme_queue, sme_shown, sme_percent);
 
   always @(posedge clk) begin
     out_link.ready <= ($urandom_range(0, 99) < ready_percent);
