@@ -75,6 +75,7 @@ Each AXI4 manager drives ``ARID/AWID``, ``ADDR``, ``LEN``, ``SIZE``, ``BURST``, 
 - No burst crosses a 4 KB boundary, and no burst is longer than 256 beats.
 - At most 16 bursts are outstanding per port. An ID is reused only after the response of its previous burst has been received in full.
 - Read data of different IDs may be interleaved and may return in any order. ``RREADY`` is high whenever the block is out of reset.
+- A read beat whose ID has no outstanding burst, or that follows the last beat of its burst, is dropped without an error or an effect on any job.
 - Write data follows the order of the write addresses. A W beat may precede its AW handshake by at most the beats of one burst.
 - Every write beat's ``WSTRB`` enables exactly the bytes the block owns at that address, so bytes outside the output buffers are never modified.
 
@@ -463,7 +464,7 @@ The SINR sum of a layer adds the layer's post-equalization SINR in unsigned Q16.
      - a read of the job returned SLVERR (detail 1) or DECERR (detail 2), or a read burst saw no beat for ``TIMEOUT`` cycles (detail 3). The address is the burst's start address
    * - 4
      - ``SEQUENCE_ERROR``
-     - a read burst ended with a beat count different from its length (detail 1: RLAST early, 2: RLAST missing on the last beat), or a beat arrived for a tile that was not requested (detail 3)
+     - a read burst ended with a beat count different from its length (detail 1: RLAST early, 2: RLAST missing on the last beat), or a beat arrived for a tile that was not requested (detail 3). The address is the burst's start address for details 1 and 2, and zero for detail 3, because ingress sees the beat's tile and not its address. Every beat that the memory returns carries the route of the burst the block issued for its ID, so detail 3 cannot be caused at the ports and marks an internal fault
    * - 5
      - ``WRITE_ERROR``
      - a write of the job returned SLVERR or DECERR (detail 1, 2) or no response for ``TIMEOUT`` cycles (detail 3). The detail is the largest of the job's failed writes and the address is the start address of the first failed burst. Every write of the job was still issued
@@ -480,7 +481,7 @@ A read burst that times out is counted as ended for its job, but its ID stays re
 
 A descriptor fetch that fails leaves the descriptor's own fields unknown. The job then ends with code ``DESC_READ_ERROR``, an error log entry and a ``FATAL`` interrupt, and the queue halts without writing a status record, since no valid status address is known. ``CONS_IDX`` does not advance past that descriptor. Software repairs the ring, clears the halt and the block fetches the same descriptor again.
 
-A status write that fails (error response or timeout) adds an error log entry and sets ``FATAL``, and the queue halts before the next job's first write. ``CONS_IDX`` advances past the failed job. Writing ``HALT_CLEAR`` resumes the queue.
+A status write that fails (error response or timeout) adds one error log entry and sets ``FATAL``, and the queue halts before the next job's first write. The entry has code ``WRITE_ERROR``, the detail of the status write (1 SLVERR, 2 DECERR, 3 no response for ``TIMEOUT`` cycles), the job ID and the status record's address (``STATUS_ADDR`` with bits 5:0 cleared). It takes the place of the entry that the job's own code would have added, so such a job adds exactly one entry whatever its code. The job sets neither ``DONE`` nor ``JOB_ERROR`` and does not count in ``JOBS_DONE``, because no status record was written. ``CONS_IDX`` advances past the failed job. Writing ``HALT_CLEAR`` resumes the queue.
 
 Every error that ends a job with a code other than ``OK`` adds one error log entry with the code, detail, job ID and address. The log holds 16 entries. When it is full a new entry is dropped and the overflow bit is set.
 
@@ -494,7 +495,8 @@ Ordering
 - Within a job, the LLRs of one layer and symbol are written in subcarrier order. The order of writes across layers and symbols, and between LLRs and the fault map, is free.
 - Precoder blocks are writes of their job like any other. They are issued before any write of the next job and have their write responses before the job's status record is issued. Their order against the job's other writes is free, and a failed precoder write ends the job with ``WRITE_ERROR``.
 - When DFT-s-OFDM layers are built, no subcarrier of job n+1 retires from the job's last retired subcarrier until the last LLR of job n's transform pass has entered the packer, and the transform pass reads scratch only after every scratch write of the job has its write response or has timed out waiting for it. Scratch reads of the transform pass have priority over tile reads on the sample port.
-- The transform pass runs the DFT-s-OFDM layers in ascending order and, within a layer, the data symbols in ascending order. A scratch read error or timeout aborts the job like any other read error. A scratch write error ends the job with ``WRITE_ERROR``, and its transform pass still runs and writes every LLR of the job.
+- The transform pass runs the DFT-s-OFDM layers in ascending order and, within a layer, the data symbols in ascending order. A scratch read error or timeout aborts the job like any other read error, and its address is the start address of the burst that failed.
+- The transform pass reads each scratch row as the sample-port beats that hold it, from the 128-byte beat holding the row's first byte to the beat holding its last byte. It cuts these beats into requests in order. A request ends at the row's last beat, after 16 beats, or where the count of beats requested since the pass began reaches a multiple of 32, whichever comes first. The read manager then splits a request at 4 KB boundaries, and each piece is one burst. A scratch write error ends the job with ``WRITE_ERROR``, and its transform pass still runs and writes every LLR of the job.
 - Two jobs whose output buffers overlap leave the overlapping bytes in an unspecified state, because writes of different IDs may complete in any order.
 
 Requests that meet
