@@ -479,7 +479,7 @@ A read error, a read timeout or a sequence error aborts the job. The block issue
 
 A read burst that times out is counted as ended for its job, but its ID stays reserved until its response arrives, and that late response is discarded. Write address, write data and write response waits are timed out in the same way. A timed-out write response marks the job ``WRITE_ERROR`` and its ID stays reserved until the response arrives. When all 16 IDs of a port are reserved by timed-out bursts for ``TIMEOUT`` cycles, the port is unusable: the block logs a fatal entry, sets ``FATAL`` and halts. The fatal entry belongs to no job. It has code ``ABORTED``, detail 3, job ID 0 and address 0, and it is logged once for each spell in which every ID stays reserved.
 
-While the queue is halted, for any of the reasons in this section, the block fetches no descriptor, starts no job from its context and issues no new write request. A write request already presented on the write port stays up until it is taken, as AXI requires. A job that started before the halt goes on with its reads and its equalization, and its writes wait for ``HALT_CLEAR``. After an unusable port, software is expected to reset the block together with the memory system, because the reserved IDs are freed only by their late responses.
+While the queue is halted, for any of the reasons in this section, the block fetches no descriptor, starts no job from its context and queues no new write. Writes that the write manager had already queued before the halt are still issued on the port. A job that started before the halt goes on with its reads and its equalization, and its writes wait for ``HALT_CLEAR``. After an unusable port, software is expected to reset the block together with the memory system, because the reserved IDs are freed only by their late responses.
 
 A descriptor fetch that fails leaves the descriptor's own fields unknown. The job then ends with code ``DESC_READ_ERROR``, an error log entry and a ``FATAL`` interrupt, and the queue halts without writing a status record, since no valid status address is known. ``CONS_IDX`` does not advance past that descriptor. Software repairs the ring, clears the halt and the block fetches the same descriptor again.
 
