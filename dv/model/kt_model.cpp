@@ -550,7 +550,17 @@ int32_t kt_model_step(int32_t layers, int32_t mode, int32_t terms, int32_t initi
                       const int32_t *a, const int32_t *layer_exp, int32_t exp_h, const int32_t *base_x,
                       int32_t base_inv_exp, const int32_t *base_layer_exp, int32_t base_exp_h, int32_t *x,
                       int32_t *inv_exp, uint32_t *b2, uint64_t *norm) {
+  return kt_model_step_rounding(layers, mode, terms, initializer, alpha, tau, a, layer_exp, exp_h, base_x,
+                                base_inv_exp, base_layer_exp, base_exp_h, x, inv_exp, b2, norm, nullptr);
+}
+
+int32_t kt_model_step_rounding(int32_t layers, int32_t mode, int32_t terms, int32_t initializer, int32_t alpha,
+                               int32_t tau, const int32_t *a, const int32_t *layer_exp, int32_t exp_h,
+                               const int32_t *base_x, int32_t base_inv_exp, const int32_t *base_layer_exp,
+                               int32_t base_exp_h, int32_t *x, int32_t *inv_exp, uint32_t *b2, uint64_t *norm,
+                               kt_model_step_rounding_t *rounding) {
   const int u = layers;
+  if (rounding) std::memset(rounding, 0, sizeof(*rounding));
   const int k_terms = mode == 1 ? 1 : terms;
   cplx z[16][16], r[16][16] = {};
   int ze;
@@ -610,7 +620,26 @@ int32_t kt_model_step(int32_t layers, int32_t mode, int32_t terms, int32_t initi
   for (int i = 0; i < 16; i++)
     for (int j = 0; j < 16; j++) w[i][j] = z[i][j];
   int we = ze;
+  if (rounding) {
+    rounding->terms = k_terms;
+    rounding->residual_rounded = ze < 0;
+  }
   for (int k = 1; k <= k_terms; k++) {
+    // exact Z + R' W^(k-1) over the full matrix, against which the rounded and mirrored W^k is held
+    double exact_re[16][16] = {}, exact_im[16][16] = {};
+    if (rounding)
+      for (int i = 0; i < u; i++)
+        for (int j = 0; j < u; j++) {
+          double re = std::ldexp(double(z[i][j].re), ze), im = std::ldexp(double(z[i][j].im), ze);
+          for (int l = 0; l < u; l++) {
+            cplx p = cmul(r[i][l], w[l][j]);
+            re += std::ldexp(double(p.re), we - 17);
+            im += std::ldexp(double(p.im), we - 17);
+          }
+          exact_re[i][j] = re;
+          exact_im[i][j] = im;
+        }
+
     wide_t p_re[16][16] = {}, p_im[16][16] = {};
     int top = 0;
     for (int i = 0; i < u; i++)
@@ -636,6 +665,13 @@ int32_t kt_model_step(int32_t layers, int32_t mode, int32_t terms, int32_t initi
         w[j][i] = {w[i][j].re, -w[i][j].im};
       }
     we = we - 17 + sh;
+    if (rounding)
+      for (int i = 0; i < u; i++)
+        for (int j = 0; j < u; j++) {
+          double *g = rounding->g[k - 1] + KT_MODEL_A_INDEX(i, j);
+          g[0] = std::ldexp(double(w[i][j].re), we) - exact_re[i][j];
+          g[1] = std::ldexp(double(w[i][j].im), we) - exact_im[i][j];
+        }
     if (we < ze - 20) return 0;
   }
   if (we < -128 || we > 127) return 0;
@@ -645,6 +681,45 @@ int32_t kt_model_step(int32_t layers, int32_t mode, int32_t terms, int32_t initi
     for (int j = 0; j < u; j++) put(x, KT_MODEL_A_INDEX(i, j), w[i][j].re, w[i][j].im);
   *inv_exp = we;
   return 1;
+}
+
+void kt_model_step_quant(int32_t layers, const int32_t *layer_exp, uint32_t b2,
+                         const kt_model_step_rounding_t *rounding, const int32_t *mf, int32_t symbol,
+                         int32_t mf_exp, int32_t exp_h, int32_t exp_y, double *delta, double *q0) {
+  const int u = layers, k_terms = rounding->terms;
+  double b = std::sqrt(b2 / 4294967296.0), b1 = std::pow(b, 1.0 / (k_terms + 1));
+
+  // residual rounding, weighted as in R = E R' E^-1
+  double weight = 0;
+  for (int i = 0; i < u; i++)
+    for (int j = 0; j < u; j++) weight += std::ldexp(1.0, 2 * (layer_exp[j] - layer_exp[i]));
+  double sum_powers = 0;
+  for (int k = 0; k <= k_terms; k++) sum_powers += std::pow(b1, k);
+  *delta = rounding->residual_rounded ? sum_powers * std::ldexp(std::sqrt(weight), -17) / std::sqrt(2.0) : 0.0;
+
+  // iterates, applied to Y_t and carried through R^(K-k)
+  double total = std::sqrt(u / 2.0);
+  for (int k = 1; k <= k_terms; k++) {
+    double norm2 = 0;
+    for (int i = 0; i < u; i++) {
+      double re = 0, im = 0;
+      for (int j = 0; j < u; j++) {
+        const double *g = rounding->g[k - 1] + KT_MODEL_A_INDEX(i, j);
+        double yr = mf[KT_MODEL_MF_INDEX(symbol, j)], yi = mf[KT_MODEL_MF_INDEX(symbol, j) + 1];
+        re += g[0] * yr - g[1] * yi;
+        im += g[0] * yi + g[1] * yr;
+      }
+      norm2 += (re * re + im * im) * std::ldexp(1.0, -2 * layer_exp[i]);
+    }
+    total += std::pow(b1, k_terms - k) * std::sqrt(norm2) * std::ldexp(1.0, mf_exp + exp_h - exp_y + 12);
+  }
+  *q0 = total;
+}
+
+double kt_model_step_limit(double b, double delta, double q0, double own) {
+  double beta = b + delta;
+  if (beta >= 1) return -1;
+  return (beta * own + q0) / (1 - beta);
 }
 
 uint32_t kt_model_fault_entry(int32_t layers, int32_t clip_channel, int32_t clip_sample, int32_t zero_column,

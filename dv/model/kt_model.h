@@ -133,6 +133,35 @@ int32_t kt_model_step(int32_t layers, int32_t mode, int32_t terms, int32_t initi
                       const int32_t *base_layer_exp, int32_t base_exp_h, int32_t *x,
                       int32_t *inv_exp, uint32_t *b2, uint64_t *norm);
 
+// Roundings of a step that reaches its Neumann terms, as the error bound of doc/arithmetic.rst
+// needs them. g[k-1] is G_k = W^k - (Z + R' W^(k-1)) in the values of the scaling of w, [row][column]
+// with I and Q interleaved like a.
+typedef struct {
+  int32_t terms;             // K
+  int32_t residual_rounded;  // ze < 0, so T was rounded into R'
+  double g[3][2 * 16 * 16];
+} kt_model_step_rounding_t;
+
+// kt_model_step that also fills rounding once the step reaches its Neumann terms (terms is 0
+// before that). rounding may be null.
+int32_t kt_model_step_rounding(int32_t layers, int32_t mode, int32_t terms, int32_t initializer,
+                               int32_t alpha, int32_t tau, const int32_t *a, const int32_t *layer_exp,
+                               int32_t exp_h, const int32_t *base_x, int32_t base_inv_exp,
+                               const int32_t *base_layer_exp, int32_t base_exp_h, int32_t *x,
+                               int32_t *inv_exp, uint32_t *b2, uint64_t *norm,
+                               kt_model_step_rounding_t *rounding);
+
+// Parts of the quantization term of one data symbol t of a passing step: delta, the bound of the
+// weighted residual rounding times sum over k <= K of b1^k, and q0, the rounding of x and of the
+// iterates, in LSBs of the equalized symbol. mf, mf_exp, exp_h, exp_y and layer_exp are those of w.
+void kt_model_step_quant(int32_t layers, const int32_t *layer_exp, uint32_t b2,
+                         const kt_model_step_rounding_t *rounding, const int32_t *mf, int32_t symbol,
+                         int32_t mf_exp, int32_t exp_h, int32_t exp_y, double *delta, double *q0);
+
+// The bound on ||x~ - x*|| for a symbol with ||x~|| = own (LSBs), from b and the two parts above.
+// Returns -1 when b + delta >= 1, where no bound holds.
+double kt_model_step_limit(double b, double delta, double q0, double own);
+
 // fault entry of one subcarrier in exact mode, without PROMOTED
 uint32_t kt_model_fault_entry(int32_t layers, int32_t clip_channel, int32_t clip_sample,
                               int32_t zero_column, int32_t loaded, int32_t failed);
@@ -250,6 +279,14 @@ void kt_model_set_caps(uint32_t caps);
 // Error bound of a subcarrier of an OK or WRITE_ERROR job. stepped is 1 when its inverse comes
 // from a passing step, and bound receives b = sqrt(b2 / 2^32). Returns 0 when there is none.
 int32_t kt_model_job_bound(int32_t job, int32_t sc, int32_t *stepped, double *bound);
+
+// b2 of a passing step of an OK or WRITE_ERROR job, with its inverse exponent. Returns 0 when there
+// is none, and stepped 0 for a subcarrier that did not step or whose step failed.
+int32_t kt_model_job_step(int32_t job, int32_t sc, int32_t *stepped, uint32_t *b2, int32_t *inv_exp);
+
+// delta and q0 of kt_model_step_quant for symbol t of a stepped subcarrier. Returns 0 when there
+// are none.
+int32_t kt_model_job_quant(int32_t job, int32_t sc, int32_t symbol, double *delta, double *q0);
 
 // Exact solution x* of the system the scheduler received (A' and Y of the subcarrier) in units
 // of the 16-bit equalized symbol, for a subcarrier in adaptive or approximate mode.

@@ -157,6 +157,16 @@ void kt_dpi_set_caps(int caps) { kt_model_set_caps(uint32_t(caps)); }
 
 int kt_dpi_job_bound(int job, int sc, int *stepped, double *bound) { return kt_model_job_bound(job, sc, stepped, bound); }
 
+int kt_dpi_job_step(int job, int sc, int *stepped, unsigned int *b2, int *inv_exp) {
+  return kt_model_job_step(job, sc, stepped, b2, inv_exp);
+}
+
+int kt_dpi_job_quant(int job, int sc, int symbol, double *delta, double *q0) {
+  return kt_model_job_quant(job, sc, symbol, delta, q0);
+}
+
+double kt_dpi_step_limit(double b, double delta, double q0, double own) { return kt_model_step_limit(b, delta, q0, own); }
+
 int kt_dpi_job_exact(int job, int sc, int symbol, int layer, double *x_i, double *x_q) {
   return kt_model_job_exact(job, sc, symbol, layer, x_i, x_q);
 }

@@ -114,6 +114,14 @@ import "DPI-C" kt_dpi_set_caps = function void kt_model_set_caps(input int caps)
 // stepped is 1 for a subcarrier equalized with a passing step, and bound is its b
 import "DPI-C" kt_dpi_job_bound = function int kt_model_job_bound(
     input int job, input int sc, output int stepped, output real bound);
+// b2 and xe of a passing step; stepped is 0 where the subcarrier did not step or its step failed
+import "DPI-C" kt_dpi_job_step = function int kt_model_job_step(
+    input int job, input int sc, output int stepped, output int unsigned b2, output int inv_exp);
+// quantization term of the error bound of a stepped subcarrier at one symbol, and the bound itself
+import "DPI-C" kt_dpi_job_quant = function int kt_model_job_quant(
+    input int job, input int sc, input int symbol, output real delta, output real q0);
+import "DPI-C" pure kt_dpi_step_limit = function real kt_model_step_limit(
+    input real b, input real delta, input real q0, input real own);
 // exact solution x* of the system the scheduler received, in LSBs of the 16-bit equalized symbol
 import "DPI-C" kt_dpi_job_exact = function int kt_model_job_exact(
     input int job, input int sc, input int symbol, input int layer, output real x_i, output real x_q);

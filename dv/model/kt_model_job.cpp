@@ -121,6 +121,10 @@ struct job_t {
   std::vector<uint8_t> erased;   // [k][t][l]
   std::vector<uint8_t> stepped;  // [k] inverse from a passing step
   std::vector<double> bound;     // [k] b of that step
+  std::vector<uint32_t> b2;      // [k] its b2
+  std::vector<int32_t> inv_exp;  // [k] its xe
+  std::vector<double> delta;     // [k] residual rounding part of the quantization term
+  std::vector<double> q0;        // [k][t] rounding of the iterates and of x, in LSBs
   std::vector<double> exact;     // [k][t][l][2] x* in units of the equalized symbol
   uint32_t dfts = 0;
   kt_dfts_gain_t dfts_gain[16];
@@ -450,6 +454,10 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
     if (mode != 0) {
       job.stepped.assign(k_total, 0);
       job.bound.assign(k_total, 0.0);
+      job.b2.assign(k_total, 0);
+      job.inv_exp.assign(k_total, 0);
+      job.delta.assign(k_total, 0.0);
+      job.q0.assign(size_t(k_total) * 12, 0.0);
       job.exact.assign(size_t(k_total) * 12 * u * 2, 0.0);
     }
     int group = mode == 1 ? spacing : 1;
@@ -469,13 +477,20 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
           x = base_x;
         } else {
           uint64_t norm;
-          int32_t pass = kt_model_step(u, mode, terms, initializer, int32_t(alpha), int32_t(tau), sc.a.data(),
-                                       sc.layer_exp, sc.exp_h, base_x.data(), base_exp, scs[base].layer_exp,
-                                       scs[base].exp_h, x.data(), &inv_exp, &b2, &norm);
+          kt_model_step_rounding_t rounding;
+          int32_t pass = kt_model_step_rounding(u, mode, terms, initializer, int32_t(alpha), int32_t(tau),
+                                                sc.a.data(), sc.layer_exp, sc.exp_h, base_x.data(), base_exp,
+                                                scs[base].layer_exp, scs[base].exp_h, x.data(), &inv_exp, &b2,
+                                                &norm, &rounding);
           loaded = failed = 0;
           if (pass) {
             job.stepped[k] = 1;
             job.bound[k] = std::sqrt(double(b2) / 4294967296.0);
+            job.b2[k] = b2;
+            job.inv_exp[k] = inv_exp;
+            for (int t = 0; t < 12; t++)
+              kt_model_step_quant(u, sc.layer_exp, b2, &rounding, sc.mf.data(), t, sc.mf_exp, sc.exp_h, sc.exp_y,
+                                  &job.delta[k], &job.q0[size_t(k) * 12 + t]);
           } else {
             b2 = 0;
             promoted = 1;
@@ -714,6 +729,27 @@ int32_t kt_model_job_bound(int32_t job, int32_t sc, int32_t *stepped, double *bo
   if (sc < 0 || sc >= j.subcarriers) return 0;
   *stepped = j.stepped.empty() ? 0 : j.stepped[sc];
   *bound = j.bound.empty() ? 0.0 : j.bound[sc];
+  return 1;
+}
+
+int32_t kt_model_job_step(int32_t job, int32_t sc, int32_t *stepped, uint32_t *b2, int32_t *inv_exp) {
+  state_t &s = state();
+  if (job < 0 || size_t(job) >= s.jobs.size()) return 0;
+  const job_t &j = s.jobs[job];
+  if (j.stepped.empty() || sc < 0 || sc >= j.subcarriers) return 0;
+  *stepped = j.stepped[sc];
+  *b2 = j.b2[sc];
+  *inv_exp = j.inv_exp[sc];
+  return 1;
+}
+
+int32_t kt_model_job_quant(int32_t job, int32_t sc, int32_t symbol, double *delta, double *q0) {
+  state_t &s = state();
+  if (job < 0 || size_t(job) >= s.jobs.size()) return 0;
+  const job_t &j = s.jobs[job];
+  if (j.stepped.empty() || sc < 0 || sc >= j.subcarriers || !j.stepped[sc] || symbol < 0 || symbol >= 12) return 0;
+  *delta = j.delta[sc];
+  *q0 = j.q0[size_t(sc) * 12 + symbol];
   return 1;
 }
 

@@ -630,7 +630,7 @@ float_step_t float_step(const std::vector<cd> &initial, const std::vector<cd> &a
 
 // Lemma 4 with the quantization term, on the equalized symbols of a passing step
 void check_bound(const char *what, int n, int u, const gram_t &g, const std::vector<int32_t> &x, int32_t xe,
-                 uint32_t b2, double &worst) {
+                 uint32_t b2, const kt_model_step_rounding_t &rounding, double &worst, double &worst_old) {
   std::vector<int32_t> eq(KT_MODEL_MF_WORDS);
   int32_t mods[16] = {}, mu16[16], gain[16], gain_exp[16], rho[16], scale[16], shift[16];
   kt_model_sme_step(u, x.data(), xe, 0, 0, b2, g.mf.data(), g.le, g.noise, g.noise_shift, g.f, g.eh, g.ey, mods, 4096,
@@ -651,10 +651,14 @@ void check_bound(const char *what, int n, int u, const gram_t &g, const std::vec
       own += std::norm(got);
     }
     if (saturated) continue;
-    double limit = b / (1 - b) * std::sqrt(own) + std::ldexp(std::sqrt(double(u)), -12) + std::ldexp(u * std::sqrt(own), -11);
+    double delta, q0;
+    kt_model_step_quant(u, g.le, b2, &rounding, g.mf.data(), t, g.f, g.eh, g.ey, &delta, &q0);
+    double limit = std::ldexp(kt_model_step_limit(b, delta, q0, std::ldexp(std::sqrt(own), 12)), -12);
+    double old_limit = b / (1 - b) * std::sqrt(own) + std::ldexp(std::sqrt(double(u)), -12) + std::ldexp(u * std::sqrt(own), -11);
+    worst_old = std::max(worst_old, std::sqrt(err) / old_limit);
     worst = std::max(worst, std::sqrt(err) / limit);
-    check(std::sqrt(err) <= limit, "%s case %d symbol %d: error %.4g above the bound %.4g (b %.4g)", what, n, t,
-          std::sqrt(err), limit, b);
+    check(limit > 0 && std::sqrt(err) <= limit, "%s case %d symbol %d: error %.4g above the bound %.4g (b %.4g)", what,
+          n, t, std::sqrt(err), limit, b);
   }
 
   // the step error counts as noise in the gain
@@ -670,7 +674,7 @@ void check_bound(const char *what, int n, int u, const gram_t &g, const std::vec
 
 void test_step() {
   int passed = 0, failed = 0, skipped = 0, undecided = 0;
-  double worst_norm = 0, worst_x = 0, worst_bound = 0;
+  double worst_norm = 0, worst_x = 0, worst_bound = 0, worst_old = 0;
   for (int n = 0; n < 600; n++) {
     int b = 16 << uniform(0, 2);
     int u = uniform(1, std::min(16, b / 2));
@@ -707,8 +711,9 @@ void test_step() {
     int tau = uniform(0, 3) ? uniform(64, 8192) : 65535;
     uint32_t b2;
     uint64_t norm;
-    int pass = kt_model_step(u, approximate ? 2 : 1, terms, initializer, alpha, tau, gw.a.data(), gw.le, gw.eh,
-                             xc.data(), xe_c, gc.le, gc.eh, x.data(), &xe, &b2, &norm);
+    kt_model_step_rounding_t rounding;
+    int pass = kt_model_step_rounding(u, approximate ? 2 : 1, terms, initializer, alpha, tau, gw.a.data(), gw.le,
+                                      gw.eh, xc.data(), xe_c, gc.le, gc.eh, x.data(), &xe, &b2, &norm, &rounding);
 
     // initial inverse in double precision as the specification defines it
     std::vector<cd> initial(u * u, 0.0);
@@ -773,11 +778,11 @@ void test_step() {
     worst_x = std::max(worst_x, rel);
     check(rel <= std::ldexp(1.0, -11) * weight, "step case %d (B %d U %d K %d): result off the float iterate by %.3g", n,
           b, u, terms, rel);
-    check_bound(approximate ? "approximate" : "adaptive", n, u, gw, x, xe, b2, worst_bound);
+    check_bound(approximate ? "approximate" : "adaptive", n, u, gw, x, xe, b2, rounding, worst_bound, worst_old);
   }
   std::printf("step: %d passed, %d failed, %d near tau, %d skipped; worst norm error %.3g of its tolerance, "
-              "worst result error %.3g, worst symbol error %.3g of the bound\n",
-              passed, failed, undecided, skipped, worst_norm, worst_x, worst_bound);
+              "worst result error %.3g, worst symbol error %.3g of the bound (%.3g of the unweighted q)\n",
+              passed, failed, undecided, skipped, worst_norm, worst_x, worst_bound, worst_old);
   check(passed > 100 && failed > 50, "step: %d passed and %d failed, too few of one outcome", passed, failed);
   check(skipped < 150, "step: %d of 600 cases skipped", skipped);
 
