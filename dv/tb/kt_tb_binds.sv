@@ -12,13 +12,20 @@ bind kt_mud kt_tb_order_chk u_tb_order_chk (
 );
 
 bind kt_mud kt_tb_re_mon u_tb_re_mon (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .valid (re_link.valid),
-    .ready (re_link.ready),
-    .tag   (re_link.tag),
-    .sc    (re_link.sc),
-    .symbol(re_link.symbol),
-    .lane  (re_link.lane),
-    .ctx   (ctx_link.ctx)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .valid     (re_link.valid),
+    .ready     (re_link.ready),
+    .tag       (re_link.tag),
+    .sc        (re_link.sc),
+    .symbol    (re_link.symbol),
+    .lane      (re_link.lane),
+    .ctx       (ctx_link.ctx),
+    .step_valid(step_rsp.valid),
+    .step_info (step_rsp.info),
+    .step_last (step_rsp.last),
+    .sme_valid (sme_link.valid),
+    .sme_ready (sme_link.ready),
+    .sme_info  (sme_link.info),
+    .sme_last  (sme_link.last)
 );

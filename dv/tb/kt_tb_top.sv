@@ -678,6 +678,9 @@ module kt_tb_top #(
       $display("[tb] bound monitor: %0d REs of stepped subcarriers, %0d outside the bound, worst %0.3f of it",
                bound_checked, bound_errors, bound_worst);
     if (bound_errors != 0) fail($sformatf("%0d REs outside the error bound of their step", bound_errors));
+    if (steps_checked != 0 || step_errors != 0)
+      $display("[tb] step monitor: %0d step responses, %0d decisions unlike the model", steps_checked, step_errors);
+    if (step_errors != 0) fail($sformatf("%0d step decisions unlike the model", step_errors));
     if (errors != 0) $fatal(1, "[tb] %s FAILED with %0d errors", test_name, errors);
     $display("[tb] %s PASSED at cycle %0d", test_name, cycle);
     $finish;
