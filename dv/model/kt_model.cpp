@@ -716,10 +716,10 @@ void kt_model_step_quant(int32_t layers, const int32_t *layer_exp, uint32_t b2,
   *q0 = total;
 }
 
-double kt_model_step_limit(double b, double delta, double q0, double own) {
-  double beta = b + delta;
-  if (beta >= 1) return -1;
-  return (beta * own + q0) / (1 - beta);
+double kt_model_step_limit(double b, double delta, double q0, double own, double exact) {
+  double beta = b + delta, limit = beta * exact + q0;
+  if (beta < 1) limit = std::min(limit, (beta * own + q0) / (1 - beta));
+  return limit;
 }
 
 uint32_t kt_model_fault_entry(int32_t layers, int32_t clip_channel, int32_t clip_sample, int32_t zero_column,

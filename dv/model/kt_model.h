@@ -158,9 +158,10 @@ void kt_model_step_quant(int32_t layers, const int32_t *layer_exp, uint32_t b2,
                          const kt_model_step_rounding_t *rounding, const int32_t *mf, int32_t symbol,
                          int32_t mf_exp, int32_t exp_h, int32_t exp_y, double *delta, double *q0);
 
-// The bound on ||x~ - x*|| for a symbol with ||x~|| = own (LSBs), from b and the two parts above.
-// Returns -1 when b + delta >= 1, where no bound holds.
-double kt_model_step_limit(double b, double delta, double q0, double own);
+// The bound on ||x~ - x*|| for a symbol with ||x~|| = own and ||x*|| = exact (LSBs), from b and the
+// two parts above: beta exact + q0 with beta = b + delta, and where beta < 1 also
+// (beta own + q0) / (1 - beta), whichever is smaller.
+double kt_model_step_limit(double b, double delta, double q0, double own, double exact);
 
 // fault entry of one subcarrier in exact mode, without PROMOTED
 uint32_t kt_model_fault_entry(int32_t layers, int32_t clip_channel, int32_t clip_sample,

@@ -165,7 +165,9 @@ int kt_dpi_job_quant(int job, int sc, int symbol, double *delta, double *q0) {
   return kt_model_job_quant(job, sc, symbol, delta, q0);
 }
 
-double kt_dpi_step_limit(double b, double delta, double q0, double own) { return kt_model_step_limit(b, delta, q0, own); }
+double kt_dpi_step_limit(double b, double delta, double q0, double own, double exact) {
+  return kt_model_step_limit(b, delta, q0, own, exact);
+}
 
 int kt_dpi_job_exact(int job, int sc, int symbol, int layer, double *x_i, double *x_q) {
   return kt_model_job_exact(job, sc, symbol, layer, x_i, x_q);

@@ -121,7 +121,7 @@ import "DPI-C" kt_dpi_job_step = function int kt_model_job_step(
 import "DPI-C" kt_dpi_job_quant = function int kt_model_job_quant(
     input int job, input int sc, input int symbol, output real delta, output real q0);
 import "DPI-C" pure kt_dpi_step_limit = function real kt_model_step_limit(
-    input real b, input real delta, input real q0, input real own);
+    input real b, input real delta, input real q0, input real own, input real exact);
 // exact solution x* of the system the scheduler received, in LSBs of the 16-bit equalized symbol
 import "DPI-C" kt_dpi_job_exact = function int kt_model_job_exact(
     input int job, input int sc, input int symbol, input int layer, output real x_i, output real x_q);

@@ -638,7 +638,7 @@ void check_bound(const char *what, int n, int u, const gram_t &g, const std::vec
   std::vector<cd> inv = invert(hermitian_value(g.a, u, 1.0 / 131072), u);
   double b = std::sqrt(b2 / 4294967296.0);
   for (int t = 0; t < 12; t++) {
-    double err = 0, own = 0;
+    double err = 0, own = 0, exact_norm = 0;
     bool saturated = false;
     for (int i = 0; i < u; i++) {
       cd exact = 0;
@@ -649,15 +649,17 @@ void check_bound(const char *what, int n, int u, const gram_t &g, const std::vec
       saturated |= std::abs(eq[KT_MODEL_MF_INDEX(t, i)]) == 32767 || std::abs(eq[KT_MODEL_MF_INDEX(t, i) + 1]) == 32767;
       err += std::norm(got - exact);
       own += std::norm(got);
+      exact_norm += std::norm(exact);
     }
     if (saturated) continue;
     double delta, q0;
     kt_model_step_quant(u, g.le, b2, &rounding, g.mf.data(), t, g.f, g.eh, g.ey, &delta, &q0);
-    double limit = std::ldexp(kt_model_step_limit(b, delta, q0, std::ldexp(std::sqrt(own), 12)), -12);
+    double limit = std::ldexp(
+        kt_model_step_limit(b, delta, q0, std::ldexp(std::sqrt(own), 12), std::ldexp(std::sqrt(exact_norm), 12)), -12);
     double old_limit = b / (1 - b) * std::sqrt(own) + std::ldexp(std::sqrt(double(u)), -12) + std::ldexp(u * std::sqrt(own), -11);
     worst_old = std::max(worst_old, std::sqrt(err) / old_limit);
     worst = std::max(worst, std::sqrt(err) / limit);
-    check(limit > 0 && std::sqrt(err) <= limit, "%s case %d symbol %d: error %.4g above the bound %.4g (b %.4g)", what,
+    check(std::sqrt(err) <= limit, "%s case %d symbol %d: error %.4g above the bound %.4g (b %.4g)", what,
           n, t, std::sqrt(err), limit, b);
   }
 

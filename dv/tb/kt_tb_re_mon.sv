@@ -124,12 +124,13 @@ module kt_tb_re_mon
 
   // BOUND MONITOR
   // The layers of one RE of a stepped subcarrier are gathered, then the vector is held to
-  // ||x - x*|| <= (beta ||x|| + q0) / (1 - beta) with beta = b + delta, x* the model's exact
-  // solution of the same system, and delta and q0 the quantization term from the model's roundings
-  // of the step. Everything is in LSBs of x.
+  // ||x - x*|| <= beta ||x*|| + q0, and <= (beta ||x|| + q0) / (1 - beta) where beta < 1, with
+  // beta = b + delta, x* the model's exact solution of the same system, and delta and q0 the
+  // quantization term from the model's roundings of the step. Everything is in LSBs of x.
   typedef struct {
     real err2;
     real own2;
+    real exact2;
     bit  saturated;
     int  count;
   } bound_acc_t;
@@ -156,9 +157,10 @@ module kt_tb_re_mon
     b = $sqrt(real'(eq_seen[eq_key].b2) / 4294967296.0);
     if (eq_seen[eq_key].lanes < 0) eq_seen.delete(eq_key);
     if (kt_model_job_exact(handle, sc_index, symbol_index, layer, ref_i, ref_q) == 0) return;
-    if (!gathered.exists(key)) gathered[key] = '{err2: 0.0, own2: 0.0, saturated: 0, count: 0};
+    if (!gathered.exists(key)) gathered[key] = '{err2: 0.0, own2: 0.0, exact2: 0.0, saturated: 0, count: 0};
     gathered[key].err2 += (real'(dut_i) - ref_i) ** 2 + (real'(dut_q) - ref_q) ** 2;
     gathered[key].own2 += real'(dut_i) ** 2 + real'(dut_q) ** 2;
+    gathered[key].exact2 += ref_i ** 2 + ref_q ** 2;
     if (dut_i == 32767 || dut_i == -32767 || dut_q == 32767 || dut_q == -32767) gathered[key].saturated = 1;
     gathered[key].count++;
     if (index < 0 || gathered[key].count < int'(jobs[index].layers)) return;
@@ -170,10 +172,10 @@ module kt_tb_re_mon
                                 sc_index));
     end else if (!gathered[key].saturated) begin
       real error = $sqrt(gathered[key].err2);
-      real limit = kt_model_step_limit(b, delta, q0, $sqrt(gathered[key].own2));
+      real limit = kt_model_step_limit(b, delta, q0, $sqrt(gathered[key].own2), $sqrt(gathered[key].exact2));
       bound_checked++;
-      if (limit <= 0.0 || error / limit > bound_worst) bound_worst = limit <= 0.0 ? 1.0e9 : error / limit;
-      if (limit <= 0.0 || error > limit) begin
+      if (error / limit > bound_worst) bound_worst = error / limit;
+      if (error > limit) begin
         bound_errors++;
         if (bound_reported++ < 16)
           $display("[re_mon] job %0d sc %0d symbol %0d: error %0.2f above bound %0.2f (b %0.5f)",
