@@ -1591,6 +1591,15 @@ int32_t idft_input(const std::string &kind, int points, int bin, double phase, i
   if (kind == "impulse") return k == bin ? uniform(-32767, 32767) : 0;
   if (kind == "corner") return c ? -32767 : 32767;
   if (kind == "spike") return int32_t(std::lround(30000 / std::sqrt(double(points)) * wave));
+  if (kind.rfind("gather", 0) == 0) {
+    // a full-scale tone on the L_s inputs of one butterfly group of stage s, low noise elsewhere
+    int radix[KT_MODEL_IDFT_STAGES], span = 1;
+    kt_model_idft_radices(points / 12, radix);
+    for (int s = 0; s < kind.back() - '0'; s++) span *= radix[s];
+    int stride = points / span;
+    if (k % stride != bin % stride) return int32_t(std::lround(4 * gauss()));
+    return int32_t(std::lround(std::min(32767.0, std::max(-32767.0, 32767.0 * std::sqrt(2.0) * wave))));
+  }
   return wave >= 0 ? 32767 : -32767;
 }
 
@@ -1726,6 +1735,10 @@ void test_idft() {
 // Full-scale corners that add up in phase at one output, which saturates far beyond 16 bits, at eight
 // bins and phases per length.
 void test_idft_saturation() { idft_against_direct({"tone"}, 8); }
+
+// Inputs that gather the frame's energy into the partial sums of one stage. The other values then
+// carry the rounding of a frame exponent set by those sums, which grows with sqrt(M) sigma.
+void test_idft_gathered() { idft_against_direct({"gather1", "gather2", "gather3"}, 4); }
 
 // PRECODER EXPORT
 // Eigenvalues of a Hermitian matrix by cyclic Jacobi rotations of its real symmetric form
@@ -2188,6 +2201,8 @@ void test_precoder() {
 int main(int argc, char **argv) {
   if (argc > 1 && std::strcmp(argv[1], "idft-saturation") == 0) {
     test_idft_saturation();
+  } else if (argc > 1 && std::strcmp(argv[1], "idft-gathered") == 0) {
+    test_idft_gathered();
   } else {
     test_primitives();
     test_chol();

@@ -25,6 +25,14 @@ test-model_idft_saturation:
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $(BUILD_DIR)/model_idft_saturation $(MODEL_DIR)/kt_model_selftest.cpp $(MODEL_SOURCES)
 	$(BUILD_DIR)/model_idft_saturation idft-saturation
 
+# IDFT inputs that gather their energy into the partial sums of one stage
+UNIT_TESTS += model_idft_gathered
+.PHONY: test-model_idft_gathered
+test-model_idft_gathered:
+	mkdir -p $(BUILD_DIR)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $(BUILD_DIR)/model_idft_gathered $(MODEL_DIR)/kt_model_selftest.cpp $(MODEL_SOURCES)
+	$(BUILD_DIR)/model_idft_gathered idft-gathered
+
 # The generated prototypes are compiled together with kt_model_dpi.cpp, so an import that
 # disagrees with its C definition fails here instead of corrupting arguments. The testbench then
 # runs in the simulator that SIM selects.
