@@ -84,6 +84,44 @@ def stress_robustness():
                  "check": ["robustness", "flags", "status"]})
 
 
+# ERROR BOUND AT A LARGE POWER SPREAD
+
+def stress_bound():
+    # Layers spread evenly over 40 dB, with tau loose enough that most steps pass. Near-static
+    # channels leave b so small that the quantization term decides the bound. Approximate mode
+    # steps at this spread only with few layers or at low SNR, where the noise term helps the
+    # diagonal initializer. The near-far jobs of the stress set follow.
+    def spread(model, delay=None):
+        channel = {"model": model, "near_far_db": 40.0}
+        if delay is not None:
+            channel["delay_spread"] = delay
+        return channel
+
+    jobs = [
+        {"channel": spread("multipath", 0.0005)},
+        {"layers": 2, "channel": spread("multipath", 0.001)},
+        {"spacing": 4, "snr_db": 40.0, "channel": spread("multipath", 0.00002)},
+        {"layers": 16, "rbs": 4, "spacing": 4, "snr_db": 40.0, "channel": spread("multipath", 0.00002)},
+        {"antennas": 16, "layers": 4, "spacing": 4, "snr_db": 40.0, "channel": spread("multipath", 0.00002)},
+        {"mode": "approximate", "layers": 2, "terms": 3, "initializer": 1, "channel": spread("rayleigh")},
+        {"mode": "approximate", "layers": 2, "terms": 3, "initializer": 1, "snr_db": 0.0, "channel": spread("rayleigh")},
+        {"mode": "approximate", "terms": 3, "initializer": 1, "snr_db": 0.0, "channel": spread("rayleigh")},
+        {"mode": "approximate", "layers": 2, "terms": 3, "initializer": 1, "snr_db": 40.0,
+         "channel": spread("multipath", 0.00002)},
+        # near-far jobs of stress_robustness
+        {"tau": 0.0625, "channel": {"model": "multipath", "delay_spread": 0.004, "near_far_db": 30.0}},
+        {"antennas": 16, "layers": 4, "spacing": 6, "tau": 0.0625,
+         "channel": {"model": "multipath", "delay_spread": 0.005, "near_far_db": 40.0}},
+        {"antennas": 32, "layers": 4, "spacing": 4, "tau": 0.0625,
+         "channel": {"model": "multipath", "delay_spread": 0.002, "step_at": 41, "near_far_db": 20.0}},
+        {"mode": "approximate", "layers": 3, "terms": 3, "initializer": 0, "tau": 0.03125,
+         "channel": {"model": "rayleigh", "near_far_db": 10.0}},
+    ]
+    return spec("stress_bound", 27, jobs,
+                {"antennas": 64, "layers": 8, "rbs": 8, "modulation": "16qam", "snr_db": 30.0,
+                 "mode": "adaptive", "spacing": 12, "tau": LOOSEST_TAU, "check": ["flags", "status"]})
+
+
 # CORNER CASE AND DESIGN-REVIEW ROWS
 
 def corner_boundary_step():
@@ -132,8 +170,8 @@ def review_spread():
                 target_db=-30.0)
 
 
-SPECS = (adaptive_accuracy, approximate_report, stress_robustness, corner_boundary_step, review_bases,
-         review_spread)
+SPECS = (adaptive_accuracy, approximate_report, stress_robustness, stress_bound, corner_boundary_step,
+         review_bases, review_spread)
 
 
 def main():

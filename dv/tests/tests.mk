@@ -22,6 +22,7 @@ CORNER_CASES := corner_identical_users corner_zero_column corner_near_far corner
 
 TOP_TESTS += top_smoke top_random top_errors top_reset top_regs top_corners top_accuracy top_llr_order
 TOP_TESTS += top_modes top_promotion_rate top_accuracy_modes top_robustness top_boundary_step top_review_modes
+TOP_TESTS += top_bound
 
 # The generated files are compiled one by one rather than in groups, so that kt_tb_opt.mk can
 # compile the files of the test processes without optimization.
@@ -34,7 +35,7 @@ $(TOP_TB): $(TOP_TB_DEPS) dv/tb/kt_tb_opt.mk
 .PHONY: top-tb test-top_smoke test-top_random test-top_errors test-top_reset test-top_regs \
         test-top_corners test-top_accuracy test-top_llr_order perf test-top_modes \
         test-top_promotion_rate test-top_accuracy_modes test-top_robustness test-top_boundary_step \
-        test-top_review_modes
+        test-top_review_modes test-top_bound
 top-tb: $(TOP_TB)
 
 test-top_smoke test-top_random test-top_errors test-top_reset test-top_regs test-top_modes \
@@ -67,6 +68,10 @@ test-top_accuracy_modes: $(TOP_TB_DEP)
 # Target 3 on the stress set
 test-top_robustness: $(TOP_TB_DEP)
 	$(call run_cases,stress_robustness)
+
+# Error bound of every stepped subcarrier at 40 dB between layers, and the near-far jobs of target 3
+test-top_bound: $(TOP_TB_DEP)
+	$(call run_cases,stress_bound)
 
 test-top_boundary_step: $(TOP_TB_DEP)
 	$(call run_cases,corner_boundary_step)
