@@ -284,9 +284,32 @@ Error bound
 
 For a data symbol t of w, let ``x~_t`` be the vector of ``x_it / 2^12`` over the U layers and ``x*_t`` the exact solution of the system that the scheduler received, ``x*_it = (A'^-1 Y_t)_i 2^(F + eH - e_i - ey)``, with A' taken as the Hermitian matrix of values ``A'_ij / 2^17`` and Y_t the column of ``Y_it``. Every subcarrier whose inverse comes from a passing step satisfies, for every data symbol t with no component of ``x~_t`` at the saturation value:
 
-``||x~_t - x*_t|| <= b / (1 - b) ||x~_t|| + q`` with ``b = sqrt(b2 / 2^32)`` and ``q = 2^-12 sqrt(U) + 2^-11 U ||x~_t||``
+``||x~_t - x*_t|| <= beta ||x*_t|| + q0_t`` with ``beta = b + delta``
 
-The first part of q covers the rounding of x to 16 bits and the second the 18-bit rounding of R' and of the iterates. Layers flagged at the subcarrier are included in both vectors.
+and, where beta < 1, ``||x~_t - x*_t|| <= (beta ||x~_t|| + q0_t) / (1 - beta)``, which is ``b / (1 - b) ||x~_t|| + q`` with the quantization term ``q = delta ||x~_t|| / ((1 - b)(1 - beta)) + q0_t / (1 - beta)``. The parts are:
+
+- ``b = sqrt(b2 / 2^32)`` and ``b1 = b^(1/(K+1))``, so that b1 bounds ``||R||_F``.
+- ``delta = (1 + b1 + ... + b1^K) 2^-17.5 sqrt(sum over i, j < U of 4^(e_j - e_i))`` when ze < 0, and 0 when ze >= 0.
+- ``q0_t = 2^-12 sqrt(U / 2) + sum over k = 1 to K of b1^(K-k) 2^(F + eH - ey) ||E G_k Y_t||`` with ``E = diag(2^(-e_i))``.
+- ``G_k = W^k 2^(we_k) - (Z 2^ze + (R' / 2^17) W^(k-1) 2^(we_(k-1)))``, over the full matrix. It holds every rounding of ``Neumann terms``: the rounding of Z into P, the 18-bit rounding and saturation of P, the zero Q of the diagonal, and the lower triangle taken as the conjugate of the upper.
+
+Layers flagged at the subcarrier are included in both vectors. delta is at most ``(K + 1) 2^-17.5 U 2^(max(e_j - e_i))``, about 0.003 at 40 dB between layers, so beta < 1 fails only for tau within a few thousandths of 1.
+
+We derive it in the values of the scaling of w, where ``z* = A'^-1 Y_t`` and ``x* = c E z*`` with ``c = 2^(F + eH - ey)``:
+
+1. A' and Y are those of the reference, so their roundings in the Gram array do not enter.
+2. The base inverse, its renormalization to Z and the initializer are not a source of error, whatever their rounding. T is exact, so ``R_e = I - Z A'`` is the exact residual of Z as it is.
+3. R' is R_e rounded: ``R' = R_e + Delta`` with each component of Delta within 2^-18, and Delta = 0 when ze >= 0. The true residual of the rounded R' is ``E R' E^-1``, whose entry (i, j) carries ``2^(e_j - e_i)``, so ``||E Delta E^-1||_F <= 2^-17.5 sqrt(sum 4^(e_j - e_i))``.
+4. The norm is that of R' and every term is rounded up, so ``||E R' E^-1||_F <= b1``, and ``||E R'^(K+1) E^-1|| <= b`` with each power rounded up.
+5. By the definition of G_k, ``W^k = Z + R' W^(k-1) + G_k`` in values, so ``W^K = sum over k = 0 to K of R'^k Z + sum over k = 1 to K of R'^(K-k) G_k``.
+6. With ``Z A' = I - R' + Delta``, this gives ``I - W^K A' = R'^(K+1) - S Delta - sum over k of R'^(K-k) G_k A'`` with ``S = I + R' + ... + R'^K``.
+7. The equalizer forms ``W^K Y_t``, so ``W^K Y_t - z* = -(I - W^K A') z*`` is ``-R'^(K+1) z* + S Delta z* + sum over k of R'^(K-k) G_k Y_t``.
+8. Multiplied by cE, with ``||E R'^m E^-1|| <= b1^m``, the terms are at most ``b ||x*||``, ``delta ||x*||`` and the iterate part of q0_t.
+9. The rounding of x to 16 bits adds at most 2^-13 per component, which is the first part of q0_t. This gives the bound in ``||x*||``, and with ``||x*|| <= ||x~|| + ||x~ - x*||`` the bound in ``||x~||``.
+
+The weights ``2^(e_j - e_i)`` enter delta because R' is rounded in the layer scaling. They need no change of the test. The error stays within ``beta ||x*|| + q0`` for every passing step, because the step takes a fixed number of terms and no series has to converge.
+
+G_k cannot be bounded by U and ``||x~_t||`` alone. Its rounding part is at most one LSB of W^k per component, that is ``2^-16`` of W^k's largest entry, and its mirror part comes from the non-Hermitian part of ``Delta W^(k-1)``. Applied to Y_t, both grow with the condition number of A', so no term in U and ``||x~_t||`` alone, such as ``2^-11 U ||x~_t||``, bounds them for every A'. The bit-true model gives delta and q0_t of every stepped subcarrier and symbol, and ``make test-top_bound`` holds the design to the bound at 40 dB between layers.
 
 Transform-precoding IDFT
 ------------------------
@@ -359,7 +382,17 @@ Against the exact unitary IDFT y (floating point, clamped to +-32767), every tra
 
 where sigma is the RMS of the exact output over its I and Q values. At unit energy (sigma = 2,896) this is 0.88 LSB RMS and 4.2 LSB peak. The fixed part covers the final rounding (0.29 LSB RMS). The part in sigma covers the rounding of the four stages and the error of the roots and twiddles.
 
-Inputs whose output saturates are held to the same bound. There the outputs that share the last butterflies with the peak carry the relative error of the roots, the twiddles and the coarse buffer values times the peak, which can reach 1.27 x 32,767 sqrt(M) and so grows faster than sigma. This term is what leaves the least margin on such inputs.
+The bound rests on two terms, which we derive per stage in output LSB. The stages after stage s and the normalization are unitary up to the factors that the frame exponents take out, so one LSB of B_(s+1) is worth ``w_s = 2^(E_(s+1)) / sqrt(L_(s+1))`` in the output, and an error of a value of B_(s+1) reaches the outputs with that weight. Let P_s be the largest I or Q of the stage's input in the same units, ``2^(E_s) / sqrt(L_s)`` per LSB of B_s.
+
+- Rounding. Stage s rounds z to one LSB of its scaled input and X to one LSB of B_(s+1) (four for a coarse value). The headroom puts the largest scaled component at 2^19 to 2^20, so w_s is ``2^(g_s - 20)`` to ``2^(g_s - 19)`` times ``P_s / sqrt(r_s)``. Roundings that are independent and uniform give about ``w_s / sqrt(12)`` RMS on every value that is not zero.
+- Roots and twiddles. A root component is within 2^-18 of its value and a twiddle component within 2^-16, so a butterfly output of stage s takes an error of up to ``r_s 2^-18 + 2^-16`` times the largest magnitude of its inputs, which the later stages carry unitarily to the outputs that share the butterfly.
+
+For a frame whose energy is spread over its values, every P_s is a few times sigma, the rounding term is about 10^-5 sigma per stage, and the relative term is spread evenly, which gives the part in sigma above. Neither term is bounded by sigma in general, because P_s can reach ``sqrt(2 L_s) 32,767`` while sigma is as small as ``32,767 sqrt(L_s / M)``:
+
+- An input that gathers its energy into the partial sums of one stage (a full-scale tone on the L_s inputs of one butterfly group, small values elsewhere) sets w_s from those sums, and every other value carries that rounding. At M = 3,072 and s = 3 this is up to 13 LSB, or 3.8 LSB RMS, against a limit of 2.1 to 2.5 LSB RMS at the sigma of such inputs.
+- An output that saturates far beyond 16 bits has a peak of up to ``sqrt(2 M) 32,767``, and the outputs that share the last butterflies with it take the relative term times that peak. When the twiddle errors of the last stage add up this is about 2^-16 of the peak, some 40 LSB at M = 3,240, against a peak limit of 22 LSB at sigma = 32,767.
+
+The bound therefore holds only for inputs that neither gather their energy in this way nor align these errors. With the word widths above it is not derived for every input, and ``make test-model_idft_gathered`` exceeds it (1.28 of the RMS limit at M = 3,072). Each further bit of the stage values halves the rounding term, and each further bit of the roots and twiddles halves the relative term.
 
 DFT-s-OFDM transform pass
 -------------------------
