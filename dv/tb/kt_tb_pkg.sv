@@ -419,6 +419,7 @@ package kt_tb_pkg;
   longint unsigned bound_checked = 0;  // RE vectors of stepped subcarriers held to the error bound
   longint unsigned bound_errors = 0;
   real             bound_worst = 0.0;  // largest error over its bound
+  real             bound_worst_fixed = 0.0;  // the same over b / (1 - b) ||x|| + 2^-11 U ||x|| + 2^-12 sqrt(U)
   longint unsigned steps_checked = 0;  // step responses of predicted jobs
   longint unsigned step_errors = 0;  // step decisions, b2 or promotions that differ from the model
   int unsigned re_seen[int unsigned];  // per job ID

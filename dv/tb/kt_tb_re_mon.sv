@@ -173,8 +173,12 @@ module kt_tb_re_mon
     end else if (!gathered[key].saturated) begin
       real error = $sqrt(gathered[key].err2);
       real limit = kt_model_step_limit(b, delta, q0, $sqrt(gathered[key].own2), $sqrt(gathered[key].exact2));
+      // the same error against a fixed term in U and ||x|| alone, for comparison only
+      real fixed = (b / (1.0 - b) + real'(jobs[index].layers) / 2048.0) * $sqrt(gathered[key].own2) +
+          $sqrt(real'(jobs[index].layers));
       bound_checked++;
       if (error / limit > bound_worst) bound_worst = error / limit;
+      if (error / fixed > bound_worst_fixed) bound_worst_fixed = error / fixed;
       if (error > limit) begin
         bound_errors++;
         if (bound_reported++ < 16)

@@ -674,9 +674,12 @@ module kt_tb_top #(
     u_clkrst.wait_cycles(50);
     final_sweep();
     if (re_errors != 0) fail($sformatf("%0d equalized-symbol mismatches on the monitor", re_errors));
-    if (bound_checked != 0 || bound_errors != 0)
+    if (bound_checked != 0 || bound_errors != 0) begin
       $display("[tb] bound monitor: %0d REs of stepped subcarriers, %0d outside the bound, worst %0.3f of it",
                bound_checked, bound_errors, bound_worst);
+      $display("[tb] bound monitor: %0.3f of a fixed term 2^-11 U ||x|| + 2^-12 sqrt(U) in its place",
+               bound_worst_fixed);
+    end
     if (bound_errors != 0) fail($sformatf("%0d REs outside the error bound of their step", bound_errors));
     if (steps_checked != 0 || step_errors != 0)
       $display("[tb] step monitor: %0d step responses, %0d decisions unlike the model", steps_checked, step_errors);
