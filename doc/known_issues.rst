@@ -26,6 +26,8 @@ Failing tests
 
   The group's 12 subcarriers leave in order at 24 cycles each once their inverses are known, so the last one cannot leave before 139 + 12 x 24 = 427 cycles even with no step latency and every promoted inverse ready in advance. The 1% of the test leaves 123 cycles on top of the 299 of exact mode, which is 422. The scheduler's own handshakes in this chain take at most about 25 cycles, so no change inside the scheduler meets the test. Meeting it needs a shorter Cholesky latency for the base, a faster step engine, or Cholesky inverses computed ahead of the step result. On the full carrier full promotion costs 0.4% (``make perf``: 122,053 cycles against 121,525 in exact mode).
 
+- Test ``model_idft_gathered`` fails: IDFT inputs that gather their energy into the partial sums of one stage (a full-scale tone on the inputs of one butterfly group, low values elsewhere) exceed the RMS limit of the IDFT error bound, 1.28 of it at M = 3,072 and 1.008 at M = 2,700, in 3 of 1,911 checks (``make test-model_idft_gathered``, bit-true model). Block floating point rounds every value of a stage at the scale of its largest partial sum, which such inputs drive to sqrt(2M) sigma. On copies of the model with only the widths changed, stage values of 23 bits and roots and twiddles in Q1.19 bring it to 0.45.
+
 Missing features
 ----------------
 
@@ -241,8 +243,8 @@ Weaknesses
 ----------
 
 - Approximate mode at 64 antennas and 8 layers stays near -20 dB with K = 1, because ||R||_F^2 of both initializers is near one on independent channels there, and several subcarriers are promoted (``approximate_report`` in ``top_accuracy_modes``).
-- The error bound of a passing step is tight. Over 600 random steps of ``model_selftest`` the worst equalized vector reaches 0.991 of the bound, and 0.995 on the design in ``top_modes`` (seed 22, up to 24 RBs), so a design that rounds one step differently can exceed it. The bound monitor of the top-level testbench checks every stepped subcarrier, and ``model_selftest`` checks the bound on the model.
-- The bound monitor takes the stepped decision and b of each subcarrier from the model. A step that the design passes and the model fails is therefore caught by the bit-exact comparison and the robustness share, not by the monitor.
+- The error bound of a passing step is tight where b dominates. Over 600 random steps of ``model_selftest`` the worst equalized vector reaches 0.999 of the bound, and 0.973 on the design in ``top_bound`` (steps at one or two layers, where the residual meets b), so a design that rounds one step differently can exceed it.
+- The quantization term of the step's error bound is computed per subcarrier and symbol by the bit-true model from the step's own roundings, because the rounding of the iterates grows with the condition number of A' and no fixed term bounds it. A fixed term of 2^-11 U ||x|| + 2^-12 sqrt(U) in its place is exceeded at 40 dB between layers (1.037 of it in ``make test-top_bound``). The bound monitor therefore checks the design against the specification's roundings of the same step, and a design that rounds a step differently fails the bit-exact comparison first.
 - A ``FAILED`` base cannot be produced from the ports (see the design review), so steps from a zero base are checked in ``model_selftest`` and the unit tests only.
 - The robustness share of target 3 takes a step as over the bound from a double-precision base inverse, while the design steps from an 18-bit one. Steps within that rounding of tau can go either way, which the 99% share allows.
 - In ``adaptive_accuracy`` at 3% delay spread every non-base step exceeds tau = 2^-5 in the float model as well, so the -30 dB figure there rests on promotion. The jobs at 1% delay spread carry steps that pass.
@@ -250,7 +252,7 @@ Weaknesses
 - The step engine has 64 complex MACs of its own (four lanes of 16), so the small-matrix engine has 128 against the architecture's 64. Sharing the equalization lanes would leave 9 cycles of every 33 at (64, 8) for about 800 MACs of a step.
 - The step engine keeps R', W, two P buffers and two slots of A' and Z in flops, about 113 kbit.
 - At 16 layers adaptive mode is bound by the step engine: 99.4 cycles per request at (64, 16) against the Gram array's 82 (``make test-sme_step``). Approximate mode with K = 3 takes 82.2 cycles per request at (64, 8), because each Neumann term waits for the renormalization of the previous one.
-- The quantization term q of the error bound is set in ``doc/arithmetic.rst`` and has not been derived in full. Because R' is rounded in the layer scaling, its rounding error is weighted by 2^(e_j - e_i) in the true residual, so a large power spread between layers can exceed q.
+- In approximate mode at 40 dB between layers, steps pass only at two layers or at low SNR in ``top_bound``. At four or eight layers and 30 dB every such step is promoted, so the bound is held there on few layers only. The bound monitor assumes that job IDs are unique within a run, which every test keeps.
 - The Cholesky engine has 80 complex MACs (five cores of 16 lanes) against the architecture's 32 to 48, and 660 kbit of context storage. Dropping cores alone does not reach that figure. ``make test-chol_rate`` measures 70.9 cycles per 16 x 16 inverse on five cores, about 355 cycles of one core, so three cores would need about 118 cycles against the 82 allowed. A reduction has to fill the lanes better. A lane stands for one row, and a factorization step of column j uses only the U - j lanes on and below the diagonal, so at U = 16 about a third of the lane cycles of the factorization carry a term. Packing two short steps into one pass would need a second read of the L and M RAMs per cycle, a rotator on their words, a tag per lane instead of per step in the tails, and an arbiter that pairs steps whose lane counts fit together. At U of 8 or less, half of the lanes of every core are idle, and two matrices could share a core on the two halves of its lanes. This has not been designed further.
 - The scheduler's window takes 534 kbit and its inverse store 147 kbit, against the architecture's 380 and 80, because the upper triangle is not packed.
 - The small-matrix engine needs 12 ceil(U/4) output cycles per subcarrier, so four layer-REs per cycle hold only when U is a multiple of 4.
@@ -282,7 +284,7 @@ Weaknesses
 - The transform pass keeps one set of sums and one erase map, and relies on the scheduler hold to keep every other job off the SME link until its pass is done. The checker asserts this (``a_collector_alone``), and the pass would restart its sums for a new job that broke it.
 - The unit test of the transform pass drives every symbol-0 beat of the allocation but only one in 16 of the other beats, which carry nothing but erase flags. It checks the IDFT outputs only as far as they reach the beats unchanged, because ``make test-idft`` holds the IDFT itself.
 - The IDFT error bound is held against ``numpy.fft`` on 96 transforms of one seed (``make test-idft``), against a direct double-precision transform on seven kinds of input at every length (``make test-model_selftest``) and on 424 saturating transforms (``make test-model_idft_saturation``). The IDFT has no formal proof.
-- The IDFT error bound is not derived for inputs whose output saturates far beyond 16 bits, and there it holds with little margin. Full-scale corners that add up in phase at one output (eight bins and phases at each length) reach 0.29 of the RMS limit and 0.86 of the peak limit (``make test-model_idft_saturation``). The outputs that share the last butterflies with the saturated peak carry the relative error of the roots, the twiddles and the coarse buffer values (about 2^-18 each) times the peak, which reaches 1.27 x 32,767 sqrt(M), while the limit grows with sigma only. An input that lines these errors up worse than the drawn ones is not ruled out. Roots and twiddles of more bits, or buffer words of more than 39 bits, would lower the term.
+- The IDFT error bound holds for frames whose energy is spread, and fails for inputs that gather it into the partial sums of one stage (``model_idft_gathered``, above). Saturating tones reach 0.29 of the RMS limit and 0.86 of the peak limit (``make test-model_idft_saturation``), because their peak term is the twiddle error times a peak of up to sqrt(2M) 32,767. The IDFT RTL is not run on gathered inputs, only the bit-true model is.
 - With the precoder export on both jobs, ``make perf`` measures 120,284 cycles per slot against 119,969 without it, but its two jobs draw channels of their own (860 steps promoted against 1,101), so the two figures do not compare like for like. On the same channels, a four-state run of the slot before the final merge took 119,796 cycles with the export and 119,854 without it. While the packer wrote the 33 lines of each block at 64 antennas and 8 layers as bursts of at most four lines, the slot took 128,018 cycles, because those bursts with the LLR runs exceeded the write port's burst rate (16 IDs, write responses 200 cycles after the last beat). The packer now writes bursts of up to 16 lines, and the channel tap's buffer peaks at 192 of its 256 beats without holding the link.
 - The channel tap buffers 256 beats of 1,044 bits (about 267 kbit in a two-port RAM, not counted in the architecture's RAM table). It keeps all 16 layers of a beat, so at 8 layers half of every word is zero.
 - The taps decide on the link's beat in the cycle it is offered (context lookup by tag, the test for subcarrier 12 r + 6 and the abort bit), and the ready of the ingress and scheduler links now passes through them. These paths have not been synthesized or timed.
