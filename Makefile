@@ -38,6 +38,7 @@ include $(wildcard dv/tests/tests.mk)
 include $(wildcard dv/tests/jobpath.mk)
 include $(wildcard dv/tests/dfts.mk)
 include $(wildcard dv/tests/prec.mk)
+include $(wildcard dv/tests/faults.mk)
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 

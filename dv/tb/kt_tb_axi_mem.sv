@@ -177,6 +177,17 @@ module kt_tb_axi_mem (
   longint unsigned rlast_early_bursts = 0;  // planted faults that reached the R channel
   longint unsigned rlast_late_bursts = 0;
   longint unsigned write_held_cycles[3] = '{0, 0, 0};
+
+  // STRAY READ BEATS
+  // One beat with RLAST and an ID that has no burst outstanding on its port, sent once the port is
+  // free at or after edge stray_at. ARREADY is low while it is shown, so no burst can take the ID.
+  localparam longint unsigned StraySerial = '1;
+  longint unsigned stray_at[2] = '{0, 0};  // 0 for none
+  logic [15:0] stray_prefer[2] = '{16'hffff, 16'hffff};  // IDs to take first when free
+  logic [3:0] stray_id[2];  // ID of the last stray beat
+  int unsigned stray_open[2];  // bursts outstanding on the port when it was sent
+  longint unsigned stray_taken[2] = '{0, 0};  // edge that accepted the last stray beat
+  longint unsigned stray_beats = 0;
   logic aw_blocked = 1'b0;  // AW on the bus is held back, set at the falling edge
 
   // PORT REGISTERS
@@ -491,7 +502,11 @@ module kt_tb_axi_mem (
     int pick[$];
 
     // beat accepted
-    if (rvalid_q[port] && rready_in[port]) begin
+    if (rvalid_q[port] && rready_in[port] && cur_rd[port] == StraySerial) begin
+      presenting = 0;
+      stray_taken[port] = cycle;
+      stray_beats++;
+    end else if (rvalid_q[port] && rready_in[port]) begin
       int i = find_rd(cur_rd[port]);
       presenting = 0;
       rd_beats++;
@@ -527,6 +542,28 @@ module kt_tb_axi_mem (
       rdq.push_back(b);
     end
 
+    // stray beat
+    if (!presenting && stray_at[port] != 0 && cycle >= stray_at[port]) begin
+      bit used[16] = '{default: 0};
+      int free[$];
+      foreach (rdq[i]) if (rdq[i].port == port) used[rdq[i].id] = 1;
+      foreach (used[id]) if (!used[id] && stray_prefer[port][id]) free.push_back(id);
+      if (free.size() == 0) foreach (used[id]) if (!used[id]) free.push_back(id);
+      if (free.size() != 0) begin
+        stray_open[port] = 0;
+        foreach (rdq[i]) if (rdq[i].port == port) stray_open[port]++;
+        stray_id[port] = 4'(free[$urandom_range(free.size() - 1)]);
+        stray_at[port] = 0;
+        presenting = 1;
+        rvalid_q[port] <= 1'b1;
+        rid_q[port] <= stray_id[port];
+        rdata_q[port] <= {32{32'h5a5a_0f0f}};
+        rresp_q[port] <= RESP_OKAY;
+        rlast_q[port] <= 1'b1;
+        cur_rd[port] = StraySerial;
+      end
+    end
+
     // next beat
     if (!presenting) begin
       if (open_rd_valid[port] && !rd_interleave[port]) pick.push_back(find_rd(open_rd[port]));
@@ -556,7 +593,8 @@ module kt_tb_axi_mem (
 
     // address ready
     foreach (rdq[i]) if (rdq[i].port == port) count++;
-    arready_q[port] <= (count < rd_depth) && !chance(ar_stall_pct[port]);
+    arready_q[port] <= (count < rd_depth) && !chance(ar_stall_pct[port]) &&
+        !(presenting && cur_rd[port] == StraySerial);
   endtask
 
   // WRITE PORT
@@ -671,6 +709,7 @@ module kt_tb_axi_mem (
     bq.delete();
     wbuf.delete();
     open_rd_valid = '{0, 0};
+    stray_at = '{0, 0};
     arready_q <= '0;
     rvalid_q  <= '0;
     rlast_q   <= '0;

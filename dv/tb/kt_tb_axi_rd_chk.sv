@@ -41,6 +41,7 @@ module kt_tb_axi_rd_chk #(
   longint unsigned       seen_interleave = 0;
   longint unsigned       seen_backpressure = 0;
   bit                    rlast_faults_planted = 0;  // the memory breaks RLAST on purpose
+  bit                    stray_beats_planted = 0;  // the memory sends beats for no burst on purpose
 
   logic ar_hs, r_hs, r_done, crosses_4k, oldest, interleaved;
 
@@ -152,7 +153,7 @@ module kt_tb_axi_rd_chk #(
   end
 
   a_r_id :
-  assert property (@(posedge clk) disable iff (!rst_n) r_hs |-> busy[rid])
+  assert property (@(posedge clk) disable iff (!rst_n) r_hs && !stray_beats_planted |-> busy[rid])
   else $fatal(1, "[%s] read data for RID %0d with no burst outstanding", NAME, rid);
 
   a_r_last :

@@ -608,6 +608,7 @@ module kt_tb_top #(
 `include "kt_tb_tests_jobpath.svh"
 `include "kt_tb_tests_dfts.svh"
 `include "kt_tb_tests_prec.svh"
+`include "kt_tb_tests_faults.svh"
 
   // TEST PROCESSES
   // Tests run in processes of their own, one per test or per group, because Verilator compiles
