@@ -364,6 +364,14 @@ module kt_tb_axi_mem (
     hold_q.push_back('{lo: lo, hi: hi, open_at: (open_at == 0) ? '1 : open_at});
   endfunction
 
+  // Read bursts touching [lo, hi], accepted or not, return their beats from edge open_at on.
+  function automatic void release_reads(input addr_t lo, input addr_t hi, input longint unsigned open_at);
+    foreach (hold_q[i]) if (!(hi < hold_q[i].lo || hold_q[i].hi < lo)) hold_q[i].open_at = open_at;
+    foreach (rdq[i])
+      if (!(hi < rdq[i].addr || burst_last_byte(rdq[i].addr, rdq[i].len, rdq[i].port == 0 ? 128 : 64) < lo))
+        rdq[i].release_at = open_at;
+  endfunction
+
   function automatic void clear_withheld();
     hold_q.delete();
     rlast_faults.delete();

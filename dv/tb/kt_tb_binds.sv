@@ -6,6 +6,9 @@ bind kt_mud kt_tb_order_chk u_tb_order_chk (
     .wr_awready(wr_awready),
     .wr_awid   (wr_awid),
     .wr_awaddr (wr_awaddr),
+    .wr_wvalid (wr_wvalid),
+    .wr_wready (wr_wready),
+    .wr_wlast  (wr_wlast),
     .wr_bvalid (wr_bvalid),
     .wr_bready (wr_bready),
     .wr_bid    (wr_bid)

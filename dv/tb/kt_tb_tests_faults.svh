@@ -57,6 +57,7 @@
     while (cycle + 3 < at) @(negedge clk);
     u_apb.transfer(1'b1, addr, data, 4'hf, unused, err);
     if (err) fail($sformatf("PSLVERR on the APB write at %03h", addr));
+    @(negedge clk);
   endtask
 
   // Checks and counters of jobs that finished outside close_batch, without their log entries,

@@ -521,12 +521,18 @@
     clear_errors();
   endtask
 
+  // The memory also takes write data ahead of its address here, so that the order checker sees
+  // bursts whose data leads their address handshake.
   task automatic test_abort_backpressure();
+    longint unsigned ahead = u_dut.u_tb_order_chk.bursts_ahead;
     set_memory(50, 50, 0, 1);
     u_mem.set_write_port(50, 75, 75, 20, 1);
+    u_mem.w_early = 1;
     configure(40'h00_005C_0000, 8, 65536);
     abort_backpressure_phase(6, 5);
     abort_backpressure_phase(24, 20);
+    $display("[tb] %0d write bursts with data ahead of their address", u_dut.u_tb_order_chk.bursts_ahead - ahead);
+    if (u_dut.u_tb_order_chk.bursts_ahead == ahead) fail("no write data ahead of its address");
   endtask
 
   // TEST PROCESSES

@@ -497,11 +497,18 @@
   // ABORT BEHIND A STOPPED WRITE PORT
   // Job A (two RBs at 64 antennas and 8 layers) writes its first precoder line, and the write
   // port then stops for 12,000 cycles, so that A's blocks hold both RB slots of the precoder and
-  // the links behind it back up. Meanwhile a read of a late RB of export job B fails, so that B is
-  // aborted while the channels of its earlier RBs wait in the tap buffer and export job C follows
-  // at once. Kind 0 gives the channel burst SLVERR, kind 1 withholds it past TIMEOUT and kind 2
-  // gives a sample burst SLVERR. The abort must fall inside the stopped time, B's status must
-  // name the error, and A, C and a fourth export job must be exact.
+  // the links behind it back up. Meanwhile a read of RB rb of export job B fails, and B is aborted
+  // while the channels of its earlier RBs wait in the tap buffer, with export job C right behind
+  // it. Kind 0 gives the channel burst SLVERR, kind 1 withholds it past TIMEOUT and kind 2 gives a
+  // sample burst SLVERR. B's status must name the error, and A, C and a fourth export job must be
+  // exact.
+  //
+  // The abort is placed from the ports. With kinds 0 and 2 the failing burst is withheld until the
+  // write port has stopped, its address has been taken and every channel beat of B's earlier RBs
+  // has arrived, and it is then released. With kind 1 it times out TIMEOUT cycles after its
+  // address, and the same conditions are checked at that time. The phase fails when the abort
+  // does not fall inside the stopped time with those conditions met and no precoder line of B
+  // written.
   task automatic wait_precoder_write(input kt_tb_job j, input longint unsigned limit, output bit seen);
     longint unsigned start = cycle;
     addr_t hi = j.precoder_addr + addr_t'(j.precoder_bytes());
@@ -512,10 +519,20 @@
     end
   endtask
 
-  // The read burst that holds watch_at and the first error response on either read port.
+  // The read burst that holds watch_at, the first error response on either read port, the channel
+  // beats of job B's RBs below watch_rb and B's first precoder write.
   addr_t           watch_at = '1;
   longint unsigned watch_ar = 0;
   longint unsigned watch_error = 0;
+  addr_t           watch_chn = '1;  // B's channel base, layer stride and layers
+  longint unsigned watch_stride = 1;
+  int unsigned     watch_layers = 0;
+  int unsigned     watch_rb = 0;
+  int unsigned     watch_beats = 0;
+  addr_t           watch_prec_lo = '1;
+  addr_t           watch_prec_hi = '0;
+  longint unsigned watch_prec = 0;
+  addr_t           chn_addr_of[16];
 
   always @(posedge clk)
     if (rst_n) begin
@@ -528,6 +545,13 @@
       if (watch_error == 0 && ((chn_rvalid && chn_rready && chn_rresp != 2'b00) ||
                                (smp_rvalid && smp_rready && smp_rresp != 2'b00)))
         watch_error = cycle;
+      if (chn_rvalid && chn_rready && chn_addr_of[chn_rid] >= watch_chn &&
+          chn_addr_of[chn_rid] < watch_chn + addr_t'(watch_layers * watch_stride) &&
+          (chn_addr_of[chn_rid] - watch_chn) % watch_stride < addr_t'(48 * 64 * watch_rb))
+        watch_beats++;
+      if (chn_arvalid && chn_arready) chn_addr_of[chn_arid] = chn_araddr;
+      if (wr_awvalid && wr_awready && watch_prec == 0 && wr_awaddr >= watch_prec_lo && wr_awaddr < watch_prec_hi)
+        watch_prec = cycle;
     end
 
   // mode_c 0 is exact, 1 adaptive at S = 12 and 2 approximate with one term.
@@ -543,10 +567,11 @@
                             b.get_addr('h38) + line;
     int unsigned wait_cycles = 4000;
     int unsigned length = 12_000;
+    int unsigned earlier_beats = layers_b * 48 * rb;
     longint unsigned open_at = u_mem.cycle + 60_000;
-    longint unsigned abort_at;
-    longint unsigned from;
-    bit seen;
+    longint unsigned abort_at, from, placed = 0;
+    int unsigned beats_at_abort = 0;
+    bit seen, watched = 0;
 
     if (mode_c == 1) c.set_mode(1, 12, 1, 0, 16'h0800, 0);
     if (mode_c == 2) c.set_mode(2, 0, 1, 0, 16'h0800, 0);
@@ -555,9 +580,10 @@
     add_precoder(c);
     add_precoder(d);
     if (kind != 1) begin
-      $display("[tb] SLVERR on %s RB %0d of export job %0h at %h, behind a stopped write port",
+      $display("[tb] SLVERR on %s RB %0d of export job %0h at %h, held until the write port stops",
                kind == 2 ? "sample" : "channel", rb, b.job_id, at);
       add_error(at, at, 0, 1);
+      u_mem.withhold(at, at, 0);
     end else begin
       $display("[tb] channel read of RB %0d of export job %0h at %h withheld past TIMEOUT %0d", rb, b.job_id,
                at, wait_cycles);
@@ -579,14 +605,36 @@
     watch_at = at;
     watch_ar = 0;
     watch_error = 0;
+    watch_chn = b.get_addr('h38);
+    watch_stride = b.word['h40/4];
+    watch_layers = b.layers;
+    watch_rb = rb;
+    watch_beats = 0;
+    watch_prec_lo = b.precoder_addr;
+    watch_prec_hi = b.precoder_addr + addr_t'(b.precoder_bytes());
+    watch_prec = 0;
     arm_watchdog(length + 200_000);
     doorbell();
     wait_precoder_write(a, 200_000, seen);
     if (!seen) fail("no precoder write of the first job");
 
-    // A write wait of TIMEOUT cycles would end job A with WRITE_ERROR, so under the short
-    // TIMEOUT of kind 1 the port stops in pieces of 3,000 cycles with 16 open cycles between them.
+    // The failing burst is let go from a process of its own while the port is stopped. A write
+    // wait of TIMEOUT cycles would end job A with WRITE_ERROR, so under the short TIMEOUT of kind
+    // 1 the port stops in pieces of 3,000 cycles with 16 open cycles between them.
     from = cycle;
+    fork
+      begin
+        if (kind != 1) begin
+          while (cycle < from + length - 2000 && (watch_ar == 0 || watch_beats < earlier_beats)) @(posedge clk);
+          placed = cycle;
+          u_mem.release_reads(at, at, u_mem.cycle);
+          while (watch_error == 0 && cycle < from + 4 * length) @(posedge clk);
+        end else
+          while ((watch_ar == 0 || cycle < watch_ar + wait_cycles) && cycle < from + 4 * length) @(posedge clk);
+        beats_at_abort = watch_beats;
+        watched = 1;
+      end
+    join_none
     if (kind != 1) write_stretch(length, 0);
     else
       do begin
@@ -594,13 +642,21 @@
         u_clkrst.wait_cycles(16);
       end while (cycle < from + length || watch_ar == 0 || cycle < watch_ar + wait_cycles + 2000);
     close_precoder_batch(2_000_000);
+    if (!watched) fail("the failing burst was never answered");
 
     // a withheld burst times out TIMEOUT cycles after its address
     abort_at = kind != 1 ? watch_error : (watch_ar == 0 ? 0 : watch_ar + wait_cycles);
-    $display("[tb] write port stopped from cycle %0d to %0d, abort of job %0h at %0d", from, stretch_to[$],
-             b.job_id, abort_at);
+    $display("[tb] write port stopped from cycle %0d to %0d, failing burst taken at %0d, released at %0d, abort of job %0h at %0d, %0d of %0d earlier channel beats by then, first precoder write of the job at %0d",
+             from, stretch_to[$], watch_ar, placed, b.job_id, abort_at, beats_at_abort, earlier_beats, watch_prec);
     if (abort_at == 0 || stretches_within(abort_at, abort_at) == 0)
       fail($sformatf("the abort of job %0h fell outside the stopped time", b.job_id));
+    if (kind != 1 && (watch_ar == 0 || placed == 0 || watch_ar > placed))
+      fail($sformatf("the failing burst of job %0h was let go before its address was taken", b.job_id));
+    if (beats_at_abort < earlier_beats)
+      fail($sformatf("%0d of %0d channel beats of job %0h's earlier RBs had arrived at the abort",
+                     beats_at_abort, earlier_beats, b.job_id));
+    if (watch_prec != 0 && watch_prec < abort_at)
+      fail($sformatf("job %0h wrote a precoder line before its abort", b.job_id));
     if (kind == 1) while (u_mem.cycle < open_at + 1000) @(posedge clk);
     clear_errors();
     if (kind == 1) begin
