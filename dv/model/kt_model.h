@@ -240,7 +240,8 @@ typedef struct {
 // Returns 0 for an unknown handle.
 int32_t kt_model_job_result(int32_t job, kt_model_result_t *result);
 
-// 1 when the failing address and detail are among those the job allows
+// 1 when the failing address and detail of the job's status record are among those the job
+// allows, or those of its error log entry after a failed status write
 int32_t kt_model_job_accepts(int32_t job, uint64_t addr, int32_t detail);
 
 // Parts built, as CAPS bits 3:0. A descriptor that asks for another part is UNSUPPORTED.

@@ -124,8 +124,9 @@ struct job_t {
   std::vector<double> exact;     // [k][t][l][2] x* in units of the equalized symbol
   uint32_t dfts = 0;
   kt_dfts_gain_t dfts_gain[16];
-  std::vector<std::pair<uint64_t, uint64_t>> scratch_hits;  // failing scratch bytes and their row start
-  int scratch_detail = 0;
+  std::set<std::pair<uint64_t, int>> scratch_failing;  // failing scratch read bursts and their details
+  uint64_t status_addr = 0;
+  int status_detail = 0;  // detail of a failed status write
 };
 
 // Per-subcarrier results of ingress and the Gram array, kept until every inverse of the job is known.
@@ -361,33 +362,45 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
       res.addr = job.failing.begin()->first;
       res.detail_known = 1;
       for (auto &f : job.failing) res.detail_known &= f.second == resp;
-      // The specification gives no failing address for a sequence error, so it is not claimed.
-      res.addr_known = job.failing.size() == 1 && !sequence;
+      res.addr_known = job.failing.size() == 1;
       data_job = false;
     }
   }
 
-  // A scratch read error aborts the job in its transform pass. The specification fixes neither
-  // the bursts of a row read nor which failing burst is reported first, so any burst start from
-  // the row (rounded down to a sample-port beat) to the failing byte within its 4 KB page counts.
+  // A scratch read error aborts the job in its transform pass. Each row is read as the 128-byte
+  // beats that hold it, cut into requests that end at the row's last beat, after 16 beats or where
+  // the beats requested since the pass began reach a multiple of 32, and each request is split at
+  // 4 KB into bursts. A failing burst reports its start address. Where several bursts fail, the
+  // first response decides, so each of them is allowed.
   if (data_job && dfts) {
+    uint64_t requested = 0;
     for (int l = 0; l < u; l++) {
       if (!(dfts >> l & 1)) continue;
       for (int t = 0; t < 12; t++) {
         uint64_t lo = (scratch_addr + 576 * uint64_t(rbs) * l + 48 * uint64_t(rbs) * t) & kAddrMask;
-        uint64_t hi = lo + 48 * uint64_t(rbs) - 1;
-        for (const err_range_t &range : s.errors)
-          if (!range.is_write && !(hi < range.lo || range.hi < lo)) {
-            job.scratch_hits.push_back({std::max(lo, range.lo), lo});
-            if (job.scratch_detail && job.scratch_detail != range.resp) res.detail_known = 0;
-            job.scratch_detail = range.resp;
-          }
+        uint64_t beat = lo / 128, last_beat = (lo + 48 * uint64_t(rbs) - 1) / 128;
+        while (beat <= last_beat) {
+          uint64_t count = std::min<uint64_t>({last_beat - beat + 1, 16, 32 - requested % 32});
+          std::vector<std::pair<uint64_t, uint64_t>> bursts;
+          split_run(128 * beat, 128 * count, bursts);
+          for (auto &burst : bursts)
+            for (const err_range_t &range : s.errors)
+              if (!range.is_write && !(burst.second < range.lo || range.hi < burst.first)) {
+                job.scratch_failing.insert({burst.first, range.resp});
+                break;
+              }
+          requested += count;
+          beat += count;
+        }
       }
     }
-    if (!job.scratch_hits.empty()) {
+    if (!job.scratch_failing.empty()) {
       res.code = KT_MODEL_ABORTED;
-      res.detail = job.scratch_detail;
-      res.addr_known = 0;
+      res.detail = job.scratch_failing.begin()->second;
+      res.addr = job.scratch_failing.begin()->first;
+      res.detail_known = 1;
+      for (auto &f : job.scratch_failing) res.detail_known &= f.second == res.detail;
+      res.addr_known = job.scratch_failing.size() == 1;
       data_job = false;
     }
   }
@@ -625,10 +638,15 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
   // status record
   bool counted = res.code == KT_MODEL_OK || res.code == KT_MODEL_WRITE_ERROR;
   res.status_written = 1;
+  job.status_addr = status_addr;
   for (const err_range_t &range : s.errors)
-    if (range.is_write && !(status_addr + 127 < range.lo || range.hi < status_addr)) res.status_failed = 1;
+    if (range.is_write && !(status_addr + 127 < range.lo || range.hi < status_addr)) {
+      res.status_failed = 1;
+      job.status_detail = std::max(job.status_detail, range.resp);
+    }
   res.halts = res.status_failed;
-  res.error_log = (res.code != KT_MODEL_OK) + res.status_failed;
+  // the entry of a failed status write takes the place of the job's own entry
+  res.error_log = res.status_failed ? 1 : res.code != KT_MODEL_OK;
 
   uint8_t record[128] = {};
   auto put_word = [&](int offset, uint32_t value) {
@@ -667,19 +685,17 @@ int32_t kt_model_job_accepts(int32_t job, uint64_t addr, int32_t detail) {
   if (job < 0 || size_t(job) >= s.jobs.size()) return 0;
   const job_t &j = s.jobs[job];
   addr &= kAddrMask;
+  // a failed status write logs WRITE_ERROR with its own detail at the status record
+  if (j.result.status_failed) return addr == j.status_addr && detail == j.status_detail;
   switch (j.result.code) {
     case KT_MODEL_ABORTED:
-      if (detail == j.scratch_detail)
-        for (auto &hit : j.scratch_hits)
-          if (addr <= hit.first && addr >= (hit.second & ~uint64_t(127)) && addr / kPage == hit.first / kPage)
-            return 1;
+      if (!j.scratch_failing.empty()) return j.scratch_failing.count({addr, detail}) != 0;
       return j.failing.count({addr, detail}) != 0;
     case KT_MODEL_DESC_READ_ERROR:
       return j.failing.count({addr, detail}) != 0;
     case KT_MODEL_SEQUENCE_ERROR:
-      // the burst's start address or none, since the specification names neither
+      // the burst's start address, for details 1 and 2 alone
       if (detail < 1 || detail > 2) return 0;
-      if (addr == 0) return j.failing.size() == 1 && j.failing.begin()->second == detail + KT_MODEL_RESP_WITHHELD;
       return j.failing.count({addr, detail + KT_MODEL_RESP_WITHHELD}) != 0;
     case KT_MODEL_WRITE_ERROR:
       // the failing burst starts in an owned line of the page of a failed line, at or below it

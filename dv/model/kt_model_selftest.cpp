@@ -1303,7 +1303,9 @@ void test_dfts_jobs() {
           zero, view.word(j.status + 0x44), rho_bar);
   }
 
-  // a scratch read error aborts the job, and any burst start from the row to the byte is accepted
+  // A scratch read error aborts the job at the start of the failing burst. The rows of layer 1
+  // are 192 bytes from 0xE00900, so symbol 6 starts on beat 27 and is read as one request of two
+  // beats, the twelve before it taking beats 18 to 26.
   {
     kt_model_reset();
     kt_model_set_caps(0xD);
@@ -1311,11 +1313,11 @@ void test_dfts_jobs() {
     kt_model_err_add(at, at, 0, KT_MODEL_RESP_DECERR);
     handle = run_small(j);
     r = result_of(handle);
-    check(r.code == KT_MODEL_ABORTED && r.detail == 2 && !r.addr_known, "scratch read error: code %d detail %d", r.code,
-          r.detail);
-    check(kt_model_job_accepts(handle, row, 2) && kt_model_job_accepts(handle, at, 2) &&
-              kt_model_job_accepts(handle, row & ~uint64_t(127), 2) && !kt_model_job_accepts(handle, at + 1, 2) &&
-              !kt_model_job_accepts(handle, row, 1),
+    check(row == 0xE00D80, "scratch read error: row at %llx", (unsigned long long)row);
+    check(r.code == KT_MODEL_ABORTED && r.detail == 2 && r.addr_known && r.addr == row,
+          "scratch read error: code %d detail %d address %llx", r.code, r.detail, (unsigned long long)r.addr);
+    check(kt_model_job_accepts(handle, row, 2) && !kt_model_job_accepts(handle, at, 2) &&
+              !kt_model_job_accepts(handle, row - 128, 2) && !kt_model_job_accepts(handle, row, 1),
           "scratch read error: accepted addresses wrong");
     view.bytes = claimed_bytes();
     check(!view.has(row) && !view.has(j.llr + j.llr_stride), "scratch read error: outputs claimed");
@@ -1364,7 +1366,7 @@ void test_errors() {
     check(sum == 0, "aborted job: counts not zero");
   }
 
-  // a broken RLAST on a sample burst ends the job with SEQUENCE_ERROR, the address unclaimed
+  // a broken RLAST on a sample burst ends the job with SEQUENCE_ERROR at the burst's start
   for (int resp : {int(KT_MODEL_RESP_RLAST_EARLY), int(KT_MODEL_RESP_RLAST_LATE)}) {
     kt_model_reset();
     job_spec_t j = small_job(16);
@@ -1373,15 +1375,18 @@ void test_errors() {
     int handle = run_small(j);
     kt_model_result_t r = result_of(handle);
     int detail = resp - KT_MODEL_RESP_WITHHELD;
-    check(r.code == KT_MODEL_SEQUENCE_ERROR && r.detail == detail && r.detail_known && !r.addr_known && r.error_log == 1,
+    check(r.code == KT_MODEL_SEQUENCE_ERROR && r.detail == detail && r.detail_known && r.addr_known && r.addr == burst &&
+              r.error_log == 1,
           "RLAST fault %d: code %d detail %d", resp, r.code, r.detail);
-    check(kt_model_job_accepts(handle, burst, detail) && kt_model_job_accepts(handle, 0, detail) &&
+    check(kt_model_job_accepts(handle, burst, detail) && !kt_model_job_accepts(handle, 0, detail) &&
               !kt_model_job_accepts(handle, burst, 3 - detail) && !kt_model_job_accepts(handle, burst + 64, detail),
           "RLAST fault %d: accepted set wrong", resp);
     uint8_t data[64];
     uint64_t mask;
     kt_model_expect_line(j.status, data, &mask);
-    check((mask & 0x1F00) == 0 && (mask & 0xE0FF) == 0xE0FF && data[4] == KT_MODEL_SEQUENCE_ERROR && data[5] == detail,
+    uint64_t named = 0;
+    for (int n = 0; n < 5; n++) named |= uint64_t(data[8 + n]) << (8 * n);
+    check((mask & 0x1FFF) == 0x1FFF && data[4] == KT_MODEL_SEQUENCE_ERROR && data[5] == detail && named == burst,
           "RLAST fault %d: status mask %016llx", resp, (unsigned long long)mask);
   }
 
@@ -1477,9 +1482,13 @@ void test_errors() {
     kt_model_reset();
     job_spec_t j = small_job(16);
     kt_model_err_add(j.status + 64, j.status + 64, 1, KT_MODEL_RESP_DECERR);
-    kt_model_result_t r = result_of(run_small(j));
+    int handle = run_small(j);
+    kt_model_result_t r = result_of(handle);
     check(r.code == KT_MODEL_OK && r.status_failed && r.halts && r.error_log == 1,
           "status write error: code %d failed %d halts %d log %d", r.code, r.status_failed, r.halts, r.error_log);
+    check(kt_model_job_accepts(handle, j.status, 2) && !kt_model_job_accepts(handle, j.status + 64, 2) &&
+              !kt_model_job_accepts(handle, j.status, 1),
+          "status write error: log entry address or detail wrong");
     uint8_t data[64];
     uint64_t mask;
     check(!kt_model_expect_line(j.status, data, &mask) && !kt_model_expect_line(j.status + 64, data, &mask),

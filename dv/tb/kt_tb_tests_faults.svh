@@ -84,11 +84,8 @@
   // STRAY READ BEATS
   // The memory sends one beat with RLAST on an ID that has no burst outstanding, while a job reads
   // its tiles on that port: an ID never used since reset, or one whose burst of the same job has
-  // completed, so that a route left over from that burst would take the beat. The specification
-  // names no outcome for a beat that belongs to no burst, and a beat on an outstanding ID always
-  // carries the route of its burst, so SEQUENCE_ERROR detail 3 has no cause at the ports. The
-  // test therefore holds the block to the model's outcome without the beat: both jobs end OK and
-  // bit-exact, with no error log entry.
+  // ended, so that the beat follows the last beat of that burst. Such a beat is dropped without an
+  // error or an effect on any job, so both jobs must end OK and bit-exact with no error log entry.
   logic [15:0] ids_used[2];  // IDs with an address handshake on each read port since reset
 
   always @(negedge clk)

@@ -81,16 +81,24 @@
 
   // FAILED STATUS WRITE
   // The status record of one job gets SLVERR or no response within TIMEOUT. The queue must halt
-  // before the next job writes, fetch nothing while halted, and resume on HALT_CLEAR.
-  task automatic status_fail_phase(input bit timed_out);
+  // before the next job writes, fetch nothing while halted, and resume on HALT_CLEAR. The job adds
+  // one error log entry, WRITE_ERROR with the detail of the status write at the status record's
+  // address, also when its own code is ABORTED, and it counts neither for DONE nor for JOBS_DONE.
+  task automatic status_fail_phase(input bit timed_out, input bit aborted);
     kt_tb_job failing, queued, late;
-    logic [31:0] data, code, job_id, lo, hi, done_before, done_after;
+    logic [31:0] data, code, job_id, lo, hi, done_before, failed_before;
     addr_t logged;
     int unsigned wait_cycles = 2000;
 
     reg_read(RegJobsDone, done_before);
+    reg_read(RegJobsFailed, failed_before);
     failing = new_job(16, 2, 2);
-    $display("[tb] status write of job %0h %s", failing.job_id, timed_out ? "unanswered" : "refused");
+    $display("[tb] status write of %s job %0h %s", aborted ? "aborted" : "healthy", failing.job_id,
+             timed_out ? "unanswered" : "refused");
+    if (aborted) begin
+      addr_t at = failing.get_addr('h38) + addr_t'(failing.word['h40/4] + 48 * 16 + 64);
+      add_error(at, at, 0, 1);
+    end
     if (timed_out) begin
       reg_write(RegTimeout, wait_cycles);
       timeout = wait_cycles;
@@ -99,6 +107,8 @@
       failing.extra_cycles = 20 * wait_cycles;
     end else add_error(failing.status_addr, failing.status_addr + 127, 1, 1);
     submit(failing);
+    expect_eq("model code of the job with the failed status write", failing.code, aborted ? CodeAborted : CodeOk);
+    expect_eq("model log entries of the job with the failed status write", failing.error_log, 1);
     queued = new_job(16, 2, 2);
     submit(queued);
     doorbell();
@@ -133,25 +143,20 @@
     $display("[tb] failed status write logged with code %0d detail %0d address %h", code[7:0],
              code[15:8], logged);
     expect_eq("error log job ID of the failed status write", job_id, failing.job_id);
-    if (code[7:0] != CodeOk && code[7:0] != CodeWriteError)
-      fail($sformatf("failed status write logged with code %0d", code[7:0]));
-    if (code[7:0] == CodeWriteError && code[15:8] != (timed_out ? 3 : 1))
-      fail($sformatf("failed status write logged with detail %0d", code[15:8]));
-    if (logged != 0 && logged != failing.status_addr)
-      fail($sformatf("failed status write logged at %h, status record at %h", logged,
-                     failing.status_addr));
+    expect_eq("error log code of the failed status write", code[7:0], CodeWriteError);
+    expect_eq("error log detail of the failed status write", code[15:8], timed_out ? 3 : 1);
+    expect_eq("error log address of the failed status write", logged, failing.status_addr);
+    if (kt_model_job_accepts(failing.handle, 64'(logged), int'(code[15:8])) == 0)
+      fail("model refuses the entry of the failed status write");
     reg_write(RegErrlogPop, 0);
     reg_expect(RegErrlogStat, 0);
 
-    // FATAL and ERRLOG are set and JOB_ERROR is not, since the job itself ended OK
+    // FATAL and ERRLOG are set, DONE and JOB_ERROR are not, and the counters stand still
     reg_read(RegIrqStatus, data);
-    expect_eq("IRQ_STATUS FATAL, JOB_ERROR and ERRLOG", data & 32'he, IrqFatal | IrqErrlog);
+    expect_eq("IRQ_STATUS after a failed status write", data, IrqFatal | IrqErrlog);
     if (irq !== 1'b1) fail("irq low with FATAL set and enabled");
-    reg_read(RegJobsDone, done_after);
-    if (done_after != done_before && done_after != done_before + 1)
-      fail($sformatf("JOBS_DONE went from %0d to %0d", done_before, done_after));
-    $display("[tb] failed status record: DONE %0d, JOBS_DONE %0d to %0d", data[0], done_before,
-             done_after);
+    reg_expect(RegJobsDone, done_before);
+    reg_expect(RegJobsFailed, failed_before);
 
     // the late response arrives and is discarded
     if (timed_out) begin
@@ -165,7 +170,6 @@
     reg_expect(RegIrqStatus, 0);
     reg_expect(RegStat, 32'h2, 32'h2);
     settle_job(failing);
-    jobs_done = done_after;
 
     // HALT_CLEAR resumes the queue and reads back zero
     reg_write(RegCtrl, 3);
@@ -181,8 +185,10 @@
     submit(healthy_job());
     doorbell();
     close_batch();
-    status_fail_phase(0);
-    status_fail_phase(1);
+    status_fail_phase(0, 0);
+    status_fail_phase(1, 0);
+    status_fail_phase(0, 1);
+    status_fail_phase(1, 1);
     submit(healthy_job());
     submit(healthy_job());
     doorbell();

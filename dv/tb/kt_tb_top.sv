@@ -496,7 +496,8 @@ module kt_tb_top #(
     u_clkrst.wait_cycles(20);
     foreach (jobs[i])
       if (!jobs[i].checked && !jobs[i].killed) begin
-        if (jobs[i].has_status()) begin
+        // a failed status write counts as no record
+        if (jobs[i].has_status() && !jobs[i].status_failed) begin
           jobs_done++;
           irq_expect |= IrqDone;
           if (jobs[i].code != CodeOk) begin
@@ -530,10 +531,11 @@ module kt_tb_top #(
       else begin
         kt_tb_job j = jobs[index];
         addr_t a = {hi[7:0], lo};
-        // a failed descriptor fetch knows no job ID
+        // a failed descriptor fetch knows no job ID, and a failed status write logs WRITE_ERROR
         if (j.code != CodeDescReadError)
           expect_eq($sformatf("error log job ID (seq %0d)", j.seq), job, j.job_id);
-        expect_eq($sformatf("error log code of job %0h", j.job_id), code[7:0], j.code);
+        expect_eq($sformatf("error log code of job %0h", j.job_id), code[7:0],
+                  j.status_failed ? CodeWriteError : j.code);
         if (kt_model_job_accepts(j.handle, 64'(a), int'(code[15:8])) == 0)
           fail($sformatf("error log of job %0h: detail %0d address %h, model %0d %h", j.job_id,
                          code[15:8], a, j.detail, j.addr));
