@@ -76,6 +76,46 @@
 
   initial foreach (fence_aw_job[i]) fence_aw_job[i] = -1;
 
+  // SCRATCH READ PLAN
+  // The pass reads each row as the 128-byte beats that hold it, in requests that end at the row's
+  // last beat, after 16 beats or where the beats requested since the pass began reach a multiple
+  // of 32, and the read manager splits each request at 4 KB. Every scratch burst on the port must
+  // be the next one of this plan.
+  addr_t       plan_addr[int][$];
+  int unsigned plan_beats[int][$];
+  longint unsigned plan_errors = 0;
+
+  function automatic void scratch_plan(input int index);
+    kt_tb_job j = jobs[index];
+    longint unsigned requested = 0;
+    plan_addr[index] = {};
+    plan_beats[index] = {};
+    for (int unsigned l = 0; l < j.layers; l++)
+      if (j.dfts[l])
+        for (int unsigned t = 0; t < 12; t++) begin
+          addr_t lo = j.scratch_row(l) + addr_t'(48 * longint'(j.rbs) * t);
+          longint unsigned first = lo / 128, last = (lo + addr_t'(48 * j.rbs) - 1) / 128;
+          while (first <= last) begin
+            longint unsigned count = last - first + 1;
+            addr_t at = addr_t'(128 * first);
+            longint unsigned left;
+            if (count > 16) count = 16;
+            if (count > 32 - requested % 32) count = 32 - requested % 32;
+            left = count;
+            while (left != 0) begin
+              longint unsigned piece = (4096 - at % 4096) / 128;
+              if (piece > left) piece = left;
+              plan_addr[index].push_back(at);
+              plan_beats[index].push_back(int'(piece));
+              at += addr_t'(128 * piece);
+              left -= piece;
+            end
+            requested += count;
+            first += count;
+          end
+        end
+  endfunction
+
   function automatic int scratch_job_of(input addr_t lo, input addr_t hi);
     for (int i = jobs.size() - 1; i >= 0; i--)
       if (jobs[i].dfts != 0 && !jobs[i].killed)
@@ -125,6 +165,8 @@
       scratch_reads.delete();
       tile_first_read.delete();
       tile_reads.delete();
+      plan_addr.delete();
+      plan_beats.delete();
     end else begin
       if (wr_awvalid && wr_awready) begin
         automatic addr_t lo = {wr_awaddr[39:6], 6'd0};
@@ -154,6 +196,17 @@
                                   jobs[i].job_id, smp_araddr, fence_open(i)));
           scratch_last_read[i] = cycle;
           scratch_reads[i]++;
+          if (!plan_addr.exists(i)) scratch_plan(i);
+          if (plan_addr[i].size() == 0 || plan_addr[i][0] != smp_araddr || plan_beats[i][0] != int'(smp_arlen) + 1) begin
+            plan_errors++;
+            fail($sformatf("job %0h: scratch burst at %h of %0d beats, planned %h of %0d", jobs[i].job_id,
+                           smp_araddr, int'(smp_arlen) + 1, plan_addr[i].size() != 0 ? plan_addr[i][0] : '0,
+                           plan_beats[i].size() != 0 ? plan_beats[i][0] : 0));
+          end
+          if (plan_addr[i].size() != 0) begin
+            void'(plan_addr[i].pop_front());
+            void'(plan_beats[i].pop_front());
+          end
         end
       end
       if (chn_arvalid && chn_arready) begin
