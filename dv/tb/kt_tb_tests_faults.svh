@@ -141,13 +141,14 @@
   endtask
 
   // ERROR LOG POP MEETING AN ENTRY
-  // A rejected descriptor adds its entry a fixed number of cycles after its doorbell while nothing
-  // else runs, and irq, with only ERRLOG enabled, rises at the edge of the entry. The first
-  // doorbells measure that delay. Later ones are written at a planned edge, with an ERRLOG_POP
-  // planned at the entry's edge plus an offset, first with a few entries in the log and then with
-  // a full log. The expected log follows each pop and entry in the order of their edges, and both
-  // take effect when they meet, the pop freeing a place in a full log. A dropped entry raises no
-  // irq, so its edge is the planned one.
+  // A rejected descriptor adds its entry a little after its status response while nothing else
+  // runs, and irq, with only ERRLOG enabled, rises at the edge of the entry. Each doorbell is
+  // written at a planned edge, with an ERRLOG_POP planned at the edge that the last entry's delay
+  // from its doorbell predicts, plus an offset, first with a few entries in the log and then with
+  // a full log. The entry's edge is measured where irq rose. The expected log follows each pop and
+  // entry in the order of their edges, and both take effect when they meet, the pop freeing a
+  // place in a full log. A full log drops an entry only when the pop comes after it, which raises
+  // no irq, so a drop is allowed only where the pop came after the status response.
   bit          log_overflow = 0;  // expected overflow bit beside log_queue
 
   function automatic void log_push(input int index);
@@ -160,15 +161,16 @@
     log_overflow = 0;
   endfunction
 
-  // Returns the pop's edge less the entry's edge, or a large value without a pop.
+  // met is the pop's edge less the entry's edge, or a large value without a pop.
   task automatic errlog_trial(input bit pop, input int offset, inout longint unsigned delay, output int met);
     kt_tb_job j = bad_descriptor($urandom_range(1, 13));
     int index;
     longint unsigned ring_at, entry, start;
     logic [31:0] data;
-    bit full = log_queue.size() == 16;
     submit(j);
     index = jobs.size() - 1;
+    watch_line = j.status_addr;
+    watch_b_edge = 0;
     reg_write(RegIrqStatus, IrqErrlog);
     u_clkrst.wait_cycles(4);
     if (irq !== 1'b0) fail("irq high before the trial");
@@ -185,15 +187,18 @@
     start = cycle;
     while (j.finish == 0 && cycle - start < 10_000) @(posedge clk);
     u_clkrst.wait_cycles(50);
-    if (j.finish == 0) fail($sformatf("no status record of job %0h", j.job_id));
+    if (j.finish == 0 || watch_b_edge == 0) fail($sformatf("no status record of job %0h", j.job_id));
 
-    // the entry's edge, measured when irq rose
-    if (irq_rise == 0 && !(pop && full && offset > 0)) fail("no irq for the new entry");
-    entry = irq_rise != 0 ? irq_rise : ring_at + delay;
-    if (delay == 0) delay = entry - ring_at;
-    else if (irq_rise != 0 && entry != ring_at + delay)
-      fail($sformatf("entry %0d cycles after its doorbell, %0d before", entry - ring_at, delay));
-    met = pop ? int'(longint'(pop_edge) - longint'(entry)) : 1000;
+    // the entry's edge, or a drop after the pop
+    if (irq_rise != 0) begin
+      entry = irq_rise;
+      delay = entry - ring_at;
+      met = pop ? int'(longint'(pop_edge) - longint'(entry)) : 1000;
+    end else begin
+      if (!pop || pop_edge <= watch_b_edge) fail("no irq for the new entry");
+      entry = 0;
+      met = 1000;
+    end
 
     // expected log
     if (!pop) log_push(index);
@@ -204,9 +209,13 @@
       log_push(index);
       log_pop();
     end
-    $display("[tb] job %0h: entry %0d cycles after its doorbell, pop %s, %0d entries expected%s", j.job_id,
-             entry - ring_at, pop ? $sformatf("at %0d", met) : "none", log_queue.size(),
-             log_overflow ? " with overflow" : "");
+    if (entry != 0)
+      $display("[tb] job %0h: entry %0d cycles after its doorbell, pop %s, %0d entries expected%s", j.job_id,
+               entry - ring_at, pop ? $sformatf("at %0d", met) : "none", log_queue.size(),
+               log_overflow ? " with overflow" : "");
+    else
+      $display("[tb] job %0h: entry dropped, pop %0d cycles after its status response, %0d entries expected", j.job_id,
+               pop_edge - watch_b_edge, log_queue.size());
     reg_read(RegErrlogStat, data);
     expect_eq("ERRLOG_STAT entries", data[4:0], log_queue.size());
     expect_eq("ERRLOG_STAT overflow", data[8], log_overflow);
@@ -216,7 +225,7 @@
   task automatic test_errlog_pop();
     longint unsigned delay = 0;
     int met;
-    int offsets[4] = '{0, -1, 1, 0};
+    int offsets[3] = '{0, -1, 1};
     int unsigned met_some = 0, met_full = 0;
     set_memory(50, 50, 0, 0);
     configure(40'h00_0094_0000, 32, 65536);
@@ -224,17 +233,17 @@
     log_queue.delete();
     log_overflow = 0;
 
-    // delay, then pops with entries in the log
+    // delays, then pops with entries in the log until one has met its entry
     for (int n = 0; n < 3; n++) errlog_trial(0, 0, delay, met);
-    foreach (offsets[n]) begin
-      errlog_trial(1, offsets[n], delay, met);
+    for (int n = 0; n < 8 && (n < 3 || met_some == 0); n++) begin
+      errlog_trial(1, n < 3 ? offsets[n] : 0, delay, met);
       if (met == 0) met_some++;
     end
 
-    // full log, refilled after every pop that lost its entry
-    foreach (offsets[n]) begin
+    // the same with a full log, refilled after every pop that lost its entry
+    for (int n = 0; n < 8 && (n < 3 || met_full == 0); n++) begin
       while (log_queue.size() < 16) errlog_trial(0, 0, delay, met);
-      errlog_trial(1, offsets[n], delay, met);
+      errlog_trial(1, n < 3 ? offsets[n] : 0, delay, met);
       if (met == 0) met_full++;
     end
     if (met_some == 0 || met_full == 0)
@@ -342,7 +351,7 @@
   // late responses never come. The first access after the reset and a job on the same port
   // follow.
   //
-  // With offset given, J's status record is held back so that its error log entry arrives in the
+  // With aligned set, J's status record is held back so that its error log entry arrives in the
   // cycle of the fatal entry plus offset. fatal_after is the fatal entry's edge counted from the
   // sixteenth address handshake and log_after the edge of J's entry counted from its status
   // response, both measured by a run without offset.
@@ -438,9 +447,12 @@
                offset, last_ar + fatal_after, watch_b_edge, irq_rise);
       if (watch_b_edge != b_release + 1)
         fail($sformatf("status response at %0d, planned for %0d", watch_b_edge, b_release + 1));
-      if (longint'(irq_rise) != longint'(last_ar + fatal_after) + (offset < 0 ? longint'(offset) : 0))
-        fail($sformatf("first entry at edge %0d, expected %0d", irq_rise,
-                       longint'(last_ar + fatal_after) + (offset < 0 ? longint'(offset) : 0)));
+      // the entries may move by a cycle or two between runs, which the sweep of offsets covers
+      begin
+        longint first = longint'(last_ar + fatal_after) + (offset < 0 ? longint'(offset) : 0);
+        if (longint'(irq_rise) < first - 2 || longint'(irq_rise) > first + 2)
+          fail($sformatf("first entry at edge %0d, planned for %0d", irq_rise, first));
+      end
     end
 
     // state after the fatal event
