@@ -65,7 +65,7 @@
   function automatic void settle_jobs();
     foreach (jobs[i])
       if (!jobs[i].checked && !jobs[i].killed && jobs[i].finish != 0) begin
-        if (jobs[i].has_status()) begin
+        if (jobs[i].has_status() && !jobs[i].status_failed) begin
           jobs_done++;
           irq_expect |= IrqDone;
           if (jobs[i].code != CodeOk) begin
@@ -83,8 +83,8 @@
 
   // STRAY READ BEATS
   // The memory sends one beat with RLAST on an ID that has no burst outstanding, while a job reads
-  // its tiles on that port: an ID never used since reset, or one whose burst of the same job has
-  // ended, so that the beat follows the last beat of that burst. Such a beat is dropped without an
+  // its tiles on that port: an ID never used since reset, or one whose last burst has ended, so
+  // that the beat follows the last beat of that burst. Such a beat is dropped without an
   // error or an effect on any job, so both jobs must end OK and bit-exact with no error log entry.
   logic [15:0] ids_used[2];  // IDs with an address handshake on each read port since reset
 
@@ -105,7 +105,7 @@
     arm_watchdog(0);
     doorbell();
 
-    // a reused ID once four of the job's bursts have completed on the port, a fresh one at once
+    // a used ID once 96 more read beats have come, a fresh one at once
     start = cycle;
     while (j.arrival == 0 && cycle - start < 100_000) @(posedge clk);
     if (reused) begin
