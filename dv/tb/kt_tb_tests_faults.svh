@@ -357,6 +357,15 @@
   // response, both measured by a run without offset.
   localparam int unsigned FatalTimeout = 2000;
 
+  // The fatal entry belongs to no job: ABORTED, detail 3, job ID 0 and address 0.
+  function automatic void expect_fatal_entry(input logic [31:0] code, input logic [31:0] job_id, input addr_t at);
+    expect_eq("code of the fatal entry", code[7:0], CodeAborted);
+    expect_eq("detail of the fatal entry", code[15:8], 3);
+    expect_eq("job ID of the fatal entry", job_id, 0);
+    expect_eq("address of the fatal entry", at, 0);
+  endfunction
+
+
   task automatic port_fatal_phase(input int unsigned port, input bit aligned, input int offset,
                                   inout longint unsigned fatal_after, inout longint unsigned log_after);
     kt_tb_job j = port == 0 ? new_job(32, 4, 6) : new_job(32, 8, 6);
@@ -469,7 +478,16 @@
                      {record[103:96], record[95:64]}, held_ar_addr[0]));
     settle_jobs();
 
-    // J's entry and one fatal entry, in a free order when they met
+    // halted: the next descriptor is not fetched
+    next = healthy_job();
+    submit(next);
+    doorbell();
+    u_clkrst.wait_cycles(3000);
+    if (next.fetched != 0) fail("descriptor fetched after the fatal port event");
+    reg_expect(RegConsIdx, 1);
+
+    // J's entry and one fatal entry, in a free order when they met, and no second fatal entry
+    // more than TIMEOUT cycles into the spell
     reg_read(RegErrlogStat, data);
     expect_eq("ERRLOG_STAT after the fatal port event", data, 2);
     for (int n = 0; n < 2; n++) begin
@@ -484,7 +502,10 @@
         expect_eq("detail of the entry of the job on the unusable port", code[15:8], 3);
         expect_eq("address of the entry of the job on the unusable port", {addr_hi[7:0], addr_lo}, held_ar_addr[0]);
         if (!aligned) expect_eq("order of the entries", n, 0);
-      end else found_other++;
+      end else begin
+        found_other++;
+        expect_fatal_entry(code, job_id, {addr_hi[7:0], addr_lo});
+      end
       reg_write(RegErrlogPop, 0);
     end
     if (found_job != 1 || found_other != 1)
@@ -492,16 +513,106 @@
                      found_other));
     reg_expect(RegErrlogStat, 0);
 
-    // halted: the next descriptor is not fetched
-    next = healthy_job();
-    submit(next);
-    doorbell();
-    u_clkrst.wait_cycles(3000);
-    if (next.fetched != 0) fail("descriptor fetched after the fatal port event");
-    reg_expect(RegConsIdx, 1);
-
     reset_in_traffic($sformatf("with every %s ID held", name));
     after_reset_job(40'h00_0092_0000);
+  endtask
+
+  // HALT BEHIND AN UNUSABLE PORT
+  // Job K runs ahead of job J, whose sample reads are withheld for good, and the write port takes
+  // most writes slowly, so that K is still writing when J's bursts make the port unusable. From
+  // the halt K may finish only the writes already queued, and no status is written until
+  // HALT_CLEAR, after which K ends OK and bit-exact and J ends ABORTED detail 3. The fatal entry is
+  // logged once although the spell lasts many TIMEOUT periods.
+  task automatic port_fatal_halt_phase();
+    kt_tb_job k = new_job(64, 8, 16);
+    kt_tb_job j = new_job(32, 4, 6);
+    addr_t lo = j.get_addr('h28);
+    addr_t hi = lo + addr_t'(12 * longint'(j.word['h30/4])) - 1;
+    int unsigned wait_cycles = 1000;
+    longint unsigned start, fatal_edge, last_k_write = 0;
+    logic [31:0] data, code, job_id, addr_lo, addr_hi;
+    logic [511:0] record;
+    longint unsigned beats_held;
+    int k_index;
+
+    set_memory(50, 50, 0, 1);
+    u_mem.set_write_port(50, 60, 60, 0, 1);
+    configure(40'h00_009C_0000, 8, wait_cycles);
+    reg_write(RegIrqEnable, IrqFatal);
+    held_port = 0;
+    held_lo = lo;
+    held_hi = hi;
+    held_ar_edge.delete();
+    held_ar_addr.delete();
+    u_mem.withhold(lo, hi, 0);
+    kt_model_err_add(64'(lo), 64'(hi), 0, 3);
+    k.extra_cycles = 40_000;
+    j.extra_cycles = 40_000;
+    submit(k);
+    k_index = jobs.size() - 1;
+    submit(j);
+    $display("[tb] job %0h ahead of job %0h, whose sample reads are withheld for good, TIMEOUT %0d", k.job_id,
+             j.job_id, wait_cycles);
+    arm_watchdog(100_000);
+    irq_rise = 0;
+    doorbell();
+
+    // the fatal event while K is still writing
+    start = cycle;
+    while (irq_rise == 0 && cycle - start < 100_000) @(negedge clk);
+    fatal_edge = irq_rise;
+    if (fatal_edge == 0 || held_ar_edge.size() != 16) begin
+      fail($sformatf("no fatal event, %0d sample bursts of job %0h held", held_ar_edge.size(), j.job_id));
+      return;
+    end
+    $display("[tb] fatal event at %0d, sixteenth held burst at %0d, job %0h status %s", fatal_edge, held_ar_edge[15],
+             k.job_id, k.status_bursts == 0 ? "not yet written" : "written");
+    if (k.status_bursts != 0) begin
+      fail("the job ahead finished before the fatal event");
+      return;
+    end
+
+    // halted for six TIMEOUT periods: queued writes may drain in the first 1,500 cycles
+    while (cycle < fatal_edge + 6 * wait_cycles) begin
+      @(posedge clk);
+      if (wr_awvalid && wr_awready && cycle > fatal_edge + 1500) last_k_write = cycle;
+    end
+    if (last_k_write != 0) fail($sformatf("write taken at %0d while halted since %0d", last_k_write, fatal_edge));
+    if (k.status_bursts != 0 || j.status_bursts != 0) fail("status record written while halted");
+    reg_expect(RegStat, 32'h6, 32'h6);
+    reg_expect(RegConsIdx, 0);
+    reg_expect(RegIrqStatus, IrqFatal | IrqErrlog);
+    reg_read(RegErrlogStat, data);
+    expect_eq("ERRLOG_STAT while halted by the unusable port", data, 1);
+    reg_read(RegErrlogCode, code);
+    reg_read(RegErrlogJob, job_id);
+    reg_read(RegErrlogAddrLo, addr_lo);
+    reg_read(RegErrlogAddrHi, addr_hi);
+    expect_fatal_entry(code, job_id, {addr_hi[7:0], addr_lo});
+    reg_write(RegErrlogPop, 0);
+    reg_write(RegIrqStatus, 32'hf);
+    reg_write(RegIrqEnable, 32'hf);
+
+    // HALT_CLEAR lets K write the rest and both statuses follow
+    beats_held = u_mem.wr_beats;
+    reg_write(RegCtrl, 3);
+    wait_cons(2, 100_000);
+    u_clkrst.wait_cycles(50);
+    $display("[tb] %0d write beats after HALT_CLEAR", u_mem.wr_beats - beats_held);
+    record = status_line(j);
+    if ({record[103:96], record[95:64]} !== held_ar_addr[0])
+      fail($sformatf("status of job %0h names address %h, first burst at %h", j.job_id,
+                     {record[103:96], record[95:64]}, held_ar_addr[0]));
+    settle_jobs();
+    log_queue.delete();
+    log_queue.push_back(jobs.size() - 1);
+    irq_expect = IrqDone | IrqJobError | IrqErrlog;
+    drain_errlog();
+    check_irq();
+    expect_eq("code of the job ahead", jobs[k_index].code, CodeOk);
+
+    reset_in_traffic("with every sample ID held after HALT_CLEAR");
+    after_reset_job(40'h00_009E_0000);
   endtask
 
   task automatic test_port_fatal();
@@ -511,6 +622,7 @@
     port_fatal_phase(0, 0, 0, fatal_after, log_after);
     if (fatal_after == 0) return;
     foreach (offsets[n]) port_fatal_phase(0, 1, offsets[n], fatal_after, log_after);
+    port_fatal_halt_phase();
   endtask
 
   initial begin
