@@ -274,8 +274,8 @@
   addr_t           last_row_hi = '0;
 
   always @(posedge clk)
-    if (rst_n && wr_awvalid && wr_awready && last_row_aw == 0 && wr_awaddr + addr_t'(64 * (int'(wr_awlen) + 1)) > last_row_lo &&
-        wr_awaddr < last_row_hi)
+    if (rst_n && wr_awvalid && wr_awready && last_row_aw == 0 && wr_awaddr < last_row_hi &&
+        wr_awaddr + addr_t'(64 * (int'(wr_awlen) + 1)) > last_row_lo)
       last_row_aw = u_clkrst.cycle + 1;
 
   task automatic dfts_reset_after(input string where, input addr_t base);
