@@ -59,7 +59,7 @@ Each exclusion of ``dv/coverage/exclusions.txt`` names the text of its first lin
 
 Three cover points were missed in the previous run, and each is now dealt with:
 
-- ``c_w_before_aw`` is reached in ``dma_wr``, in a phase where the memory takes W beats before their address and withholds ``AWREADY`` on most cycles. The packer always offers its request first, so no top-level test reaches it.
+- ``c_w_before_aw`` is reached in ``dma_wr``, in a phase where the memory takes W beats before their address and withholds ``AWREADY`` on most cycles. ``top_abort_backpressure`` now lets the memory take write data ahead of the address as well (27 bursts at seed 1), and whether that reaches the cover point at the top level has not been measured.
 - ``c_fifo_full`` of the precoder's output buffer is reached by the group ``backlog`` of ``precoder``, whose output is held back for 500 of every 600 cycles.
 - ``c_saturated_output`` of the reciprocal is now the assertion ``a_output_not_clamped``, because the clamp never acts on a normalized input. The largest result is 2^18 - 4, at an input of 2^17, and ``common_recip`` drives every normalized input.
 
@@ -261,12 +261,13 @@ Weaknesses
 - A read or write port whose ARREADY or AWREADY never comes while IDs are still free times its bursts out one by one, and only raises the fatal event once all 16 IDs are held.
 - Each DMA manager issues at most one burst address every two cycles, so a stream of one-beat bursts would be capped at half a beat per cycle.
 - The port timing of the unit layouts assumes that every neighbouring unit sees the same clock insertion delay as the unit itself ("Layout of the units").
-- Not covered by a top-level test yet: a beat for a tile that was not requested (``SEQUENCE_ERROR`` detail 3), a port made unusable by 16 timed-out IDs, an ``ERRLOG_POP`` in the cycle of a new entry, and error log entries from several units in one cycle. The unit tests ``ingress`` (a beat for a tile not requested) and ``dma_rd`` (16 timed-out IDs) and the proof ``regs_prove`` (a pop meeting a new entry) cover the first three in their units. No test arranges entries from several units in one cycle.
-- The specification gives no failing address for ``SEQUENCE_ERROR``. The block reports the burst's start address, and the tests accept that address or zero.
-- The specification does not say which code, detail and address the error log entry of a failed status write holds, or whether such a record counts for ``DONE`` and ``JOBS_DONE``. The block logs ``WRITE_ERROR`` with detail 1 (SLVERR) or 3 (timeout) and the status address, and sets neither ``DONE`` nor ``JOBS_DONE``. ``top_status_fail`` checks the job ID, one entry, ``FATAL``, ``ERRLOG``, the halt and the resume, and accepts either answer on the open points.
+- ``SEQUENCE_ERROR`` detail 3 cannot be caused at the ports, as the specification states, so only the unit test ``ingress`` reaches it. ``top_stray_beat`` sends beats on IDs with no burst outstanding on both read ports and checks that they are dropped.
+- ``top_port_fatal`` arranges two error log entries in one cycle, the entry of a job whose status response is held and the read manager's fatal entry, over offsets of -2 to +2 cycles around the edge measured for the fatal entry in a run of its own. That the two reach the error logic in one cycle is inferred from those measurements and is not seen at the ports. Entries from more than two units in one cycle are not arranged.
+- ``top_port_fatal`` allows the fatal entry up to 64 cycles after 2 ``TIMEOUT`` from the sixteenth address handshake, which is the test's margin and not the specification's. Its check that no write is taken while halted starts 1,500 cycles after the fatal event, because the specification does not bound the writes that the write manager may already have queued.
+- An ``ERRLOG_POP`` of an empty log in the cycle of a new entry is not tested, because "both take effect" does not say whether the pop then removes the new entry.
+- ``top_errlog_pop`` sees a dropped entry only as a missing ``irq``, so it accepts a drop whenever the pop came after the job's status response. A block that dropped an entry arriving in those few cycles would also pass. The entry of a rejected descriptor comes 5 cycles after its status response in most trials and 7 in some, so the test measures the edge on every trial and repeats trials until a pop meets an entry.
 - ``top_irq_race`` finds the edge that sets ``DONE`` from the first cycle in which ``irq`` is high, because the specification has ``irq`` follow ``IRQ_STATUS``. A registered ``irq`` would shift the test's W1C write by one edge.
 - ``top_rlast`` turns off the RLAST assertion of the read-port checkers for its whole run, because the memory model breaks RLAST on purpose. The count of planted faults that reached the port is checked instead.
-- The top-level testbench matches write bursts to jobs at the address handshake, so write data that arrives before its address is not attributed, and "status after all write responses" is checked at the status address only.
 - The IDFT keeps a ping-pong pair of 3,240 x 39-bit banks in each of its four stages and in its output buffer, 1.26 Mbit in all against the 210 kbit of the architecture, because every stage reads a whole transform in its own order. A smaller unit would run the stages one after another, in place, on one frame buffer while the other buffer drains the previous transform and fills with the next one. Nothing of this is built. It would take:
 
   - Two buffers of 3,240 x 39 bits, 253 kbit. The architecture's 210 kbit assumes 16-bit I and Q, which the 39-bit buffer words of ``doc/arithmetic.rst`` do not allow.
@@ -292,12 +293,11 @@ Weaknesses
 - The channel tap compares the subcarrier as well as the tag of the head channel with the front key. A tap that compared the tag alone passes ``prec_tap``, because keys arrive in channel order and a tag is not reused while the tap holds one of its channels, so the subcarrier compare only guards that contract.
 - The Verilator release in use keeps the first of two nonblocking writes to one variable that a suspended process makes in one time step. A testbench driver must therefore write each signal at most once per time step. The task-based drivers of the unit and top-level testbenches were searched by a script for a write after the last wait of a task, and the callers of the seven tasks it found were read. Only ``dfts_pass`` wrote twice, and it is fixed.
 - ``top_precoder_backpressure``, ``top_precoder_abort`` and ``top_dfts_backpressure`` stop the write port far longer than the 10% of withheld ready that the cycle bound assumes. Every cycle in which the port stood still after a job's count had started is added to that job's bound, so these tests check the bound of the specification plus the stopped time.
-- ``top_precoder_abort`` requires the abort to fall inside the stopped time. Whether it does depends on how far tile fetch runs ahead of a stopped pipeline (the failing read is on RB 7 or 8 of ten), so a change of buffer depths can move the abort out, and the test then fails on that check and not on data.
+- ``top_precoder_abort`` places the abort of its two SLVERR kinds from the ports: the failing burst is released only once the write port has stopped and every channel beat of the job's earlier RBs has arrived, and the test fails when those conditions are not met. The timeout kind cannot be placed this way, because its abort comes ``TIMEOUT`` cycles after the address, so it is only checked against the same conditions.
 - In the read timeout phases of ``top_precoder_abort`` the write port stops in pieces of 3,000 cycles with 16 open cycles between them, because a write wait of ``TIMEOUT`` (4,000) cycles ends the job ahead with ``WRITE_ERROR``. The test relies on the open cycles restarting the block's write wait timers, as the rule of no beat for ``TIMEOUT`` cycles implies.
-- The scratch read error of ``top_dfts_errors`` accepts as the reported address any burst start from the start of the failing row, rounded down to a 128-byte beat, up to the failing byte within its 4 KB page, because the specification does not fix how a row read is split into bursts.
 - The scratch fence monitor counts a scratch write burst as answered once its address is ``TIMEOUT`` cycles old, while the block times the response from the burst's last data beat. A scratch read issued in between is not reported.
 - After a scratch write error the scratch bytes of the failed burst's 4 KB page are not known, so the model claims no LLR of a row that reads that page. ``top_dfts_errors`` checks that every such LLR is written exactly once, not its value.
-- A reset is tested at one point of the transform pass (``top_dfts_reset``, a few hundred cycles after the first scratch read). Resets while the fence waits or while the last transform LLRs are written are not tested.
+- Resets in the transform pass are tested at three points: a few hundred cycles after the first scratch read (``top_dfts_reset``), while the fence waits on held scratch write responses, and while the last LLR row of the pass is written (``top_dfts_reset_points``).
 - ``top_dfts`` draws up to 8 layers and 16 RBs per job at its default plusargs, beside one 270-RB job. Sixteen layers run only with ``+max_layers=16``.
 - ``top_dfts_faded`` compares with the float model only LLRs below 120 in magnitude. Saturated LLRs are held bit-exact against the C++ model only.
 - The precoder export drops the lines of an aborted job at its output, but still computes the job's RBs. It pairs the channel and the inverse of an RB by arrival order, so a unit upstream that drops one half of an aborted job's RB and not the other would pair the wrong halves (the checker's ``a_same_subcarrier`` fires). The wiring must deliver both halves of every RB or neither, or the unit must match them by tag and subcarrier.
