@@ -2,7 +2,8 @@
 module kt_dma_rd
   import kt_pkg::*;
 #(
-    parameter int DataW = KtChnDataW
+    parameter int DataW = KtChnDataW,
+    parameter int IdW   = KtAxiIdW
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -15,7 +16,7 @@ module kt_dma_rd
     // AXI4 READ MANAGER
     output logic                arvalid,
     input  logic                arready,
-    output logic [KtAxiIdW-1:0] arid,
+    output logic [     IdW-1:0] arid,
     output logic [ KtAddrW-1:0] araddr,
     output logic [         7:0] arlen,
     output logic [         2:0] arsize,
@@ -24,7 +25,7 @@ module kt_dma_rd
     output logic [         2:0] arprot,
     input  logic                rvalid,
     output logic                rready,
-    input  logic [KtAxiIdW-1:0] rid,
+    input  logic [     IdW-1:0] rid,
     input  logic [   DataW-1:0] rdata,
     input  logic [         1:0] rresp,
     input  logic                rlast
@@ -35,7 +36,7 @@ module kt_dma_rd
   localparam int PageShift = 12;
   localparam int unsigned PageBeats = (1 << PageShift) / BeatBytes;
   localparam int PageBeatW = $clog2(PageBeats) + 1;
-  localparam int unsigned Ids = 1 << KtAxiIdW;
+  localparam int unsigned Ids = 1 << IdW;
   localparam int LenW = 8;
   localparam int RouteBeatW = 6;
   localparam logic [KtTimeoutW-1:0] TimerLast = 1;
@@ -58,7 +59,7 @@ module kt_dma_rd
   logic                          last_burst;
   logic         [  KtBeatsW-1:0] burst_beats;
   logic                          issue;
-  logic         [  KtAxiIdW-1:0] free_id;
+  logic         [       IdW-1:0] free_id;
   logic                          id_available;
 
   // BURST TABLE, one entry per ID
@@ -80,7 +81,7 @@ module kt_dma_rd
 
   // READ DATA PIPELINE
   logic                          beat_valid;
-  logic         [  KtAxiIdW-1:0] beat_id;
+  logic         [       IdW-1:0] beat_id;
   logic         [     DataW-1:0] beat_data;
   logic         [           1:0] beat_resp;
   logic                          beat_last;
@@ -103,7 +104,7 @@ module kt_dma_rd
   // ERROR EVENTS
   logic                          fatal_pending;
   logic                          event_load;
-  logic         [  KtAxiIdW-1:0] event_id;
+  logic         [       IdW-1:0] event_id;
   logic                          err_valid;
   logic                          err_fatal;
   logic         [    KtTagW-1:0] err_tag;
@@ -151,11 +152,11 @@ module kt_dma_rd
   end
 
   // ID ALLOCATION
-  function automatic logic [KtAxiIdW-1:0] lowest(input logic [Ids-1:0] mask);
+  function automatic logic [IdW-1:0] lowest(input logic [Ids-1:0] mask);
     lowest = '0;
     for (int unsigned i = Ids; i > 0; i--) begin
       if (mask[i-1]) begin
-        lowest = KtAxiIdW'(i - 1);
+        lowest = IdW'(i - 1);
       end
     end
   endfunction
