@@ -1,10 +1,12 @@
 // Checker binds for the tile DMA.
 bind kt_dma_rd kt_dma_rd_chk #(
-    .DataW(DataW)
+    .DataW(DataW),
+    .IdW  (IdW)
 ) u_dma_rd_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .abort     (ctx.abort),
+    .timeout   (timeout),
     .busy_tag  (busy_tag),
     .req_valid (req.req_valid),
     .req_ready (req.req_ready),
@@ -12,6 +14,7 @@ bind kt_dma_rd kt_dma_rd_chk #(
     .req_beats (req.req_beats),
     .req_route (req.req_route),
     .rsp_valid (req.rsp_valid),
+    .rsp_data  (req.rsp_data),
     .rsp_route (req.rsp_route),
     .err_valid (err.valid),
     .err_ready (err.ready),
@@ -32,6 +35,7 @@ bind kt_dma_rd kt_dma_rd_chk #(
     .rvalid    (rvalid),
     .rready    (rready),
     .rid       (rid),
+    .rdata     (rdata),
     .rresp     (rresp),
     .rlast     (rlast)
 );
