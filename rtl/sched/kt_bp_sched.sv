@@ -7,7 +7,8 @@ module kt_bp_sched
     parameter int WindowWords = 1856,  // 64 slots of 8 layers or 32 of 16
     parameter int Entries     = 16,    // inverse store
     parameter int StepRows    = 32,    // step result buffer
-    parameter bit HasIdft     = 1'b0
+    parameter bit HasIdft     = 1'b0,
+    parameter int Symbols     = KtSymbols  // Y rows of a subcarrier
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -32,6 +33,7 @@ module kt_bp_sched
   localparam int UsedW = $clog2(WindowWords + 1);
   localparam int SeqW = KtSchedSeqW;
   localparam int CreditW = $clog2(StepRows + 1);
+  localparam logic [SeqW-1:0] YRows = SeqW'(Symbols);
 
   if (InfoW > KtSchedInfoWords * KtSchedHalfW) begin : g_info_check
     $error("kt_bp_sched: subcarrier info does not fit two window words");
@@ -106,7 +108,8 @@ module kt_bp_sched
 
   kt_sched_input #(
       .Slots      (Slots),
-      .WindowWords(WindowWords)
+      .WindowWords(WindowWords),
+      .Symbols    (Symbols)
   ) u_input (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -491,7 +494,8 @@ module kt_bp_sched
   kt_sched_feed #(
       .Slots      (Slots),
       .WindowWords(WindowWords),
-      .Entries    (Units)
+      .Entries    (Units),
+      .Symbols    (Symbols)
   ) u_feed (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -677,7 +681,7 @@ module kt_bp_sched
       end
       slot_count <= slot_count + CountW'(alloc_event) - CountW'(free_event);
       used_words <= used_words + (alloc_event ? UsedW'(need_words) : '0) -
-          (free_event ? UsedW'(kt_sched_slot_words(slot_layers[free_slot])) : '0);
+          (free_event ? UsedW'(kt_sched_slot_words(slot_layers[free_slot], YRows)) : '0);
       for (int t = 0; t < KtTags; t++) begin
         tag_count[t] <= tag_count[t] +
             CountW'(alloc_event && hold_tag == KtTagW'(t)) -

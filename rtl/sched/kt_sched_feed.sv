@@ -6,6 +6,7 @@ module kt_sched_feed
     parameter  int Slots       = 64,
     parameter  int WindowWords = 1856,
     parameter  int Entries     = 32,  // half entries of eight rows
+    parameter  int Symbols     = KtSymbols,  // Y rows of a subcarrier
     localparam int SlotW       = $clog2(Slots),
     localparam int WordW       = $clog2(WindowWords),
     localparam int EntryW      = $clog2(Entries),
@@ -112,7 +113,7 @@ module kt_sched_feed
       KT_FEED_X: last_word = 1'b0;
       default:
       last_word = index ==
-          (kt_sched_wide(layers) ? SeqW'(2 * KtSymbols - 1) : SeqW'(KtSymbols - 1));
+          (kt_sched_wide(layers) ? SeqW'(2 * Symbols - 1) : SeqW'(Symbols - 1));
     endcase
   end
 
@@ -246,7 +247,7 @@ module kt_sched_feed
     fifo_in.slot = 6'(current);
     fifo_in.is_mf = ret_phase == KT_FEED_Y;
     fifo_in.row = (ret_phase == KT_FEED_Y) ? KtLayerW'(y_row) : KtLayerW'(ret_index);
-    fifo_in.last = ret_phase == KT_FEED_Y && y_row == SeqW'(KtSymbols - 1);
+    fifo_in.last = ret_phase == KT_FEED_Y && y_row == SeqW'(Symbols - 1);
     if (ret_phase == KT_FEED_X) begin
       fifo_in.data = x_rd_data;
     end else begin

@@ -5,6 +5,7 @@ module kt_sched_input
 #(
     parameter  int Slots       = 64,
     parameter  int WindowWords = 1856,
+    parameter  int Symbols     = KtSymbols,  // Y rows of a subcarrier
     localparam int SlotW       = $clog2(Slots),
     localparam int WordW       = $clog2(WindowWords),
     localparam int UsedW       = $clog2(WindowWords + 1)
@@ -35,6 +36,7 @@ module kt_sched_input
 
   localparam int HalfW = KtSchedHalfW;
   localparam int HalfLanes = KtSchedHalfLanes;
+  localparam logic [KtSchedSeqW-1:0] YRows = KtSchedSeqW'(Symbols);
 
   function automatic logic [WordW-1:0] ring_add(input logic [WordW-1:0] base,
                                                 input logic [KtSchedSeqW-1:0] offset);
@@ -66,7 +68,7 @@ module kt_sched_input
   assign hold_layers = hold_info.flags.layers;
   assign hold_drop = abort[hold_info.flags.tag];
   assign hold_beats = (hold_start ? 2'd2 : 2'd0) + (kt_sched_wide(hold_layers) ? 2'd1 : 2'd0);
-  assign need_words = kt_sched_slot_words(hold_layers);
+  assign need_words = kt_sched_slot_words(hold_layers, YRows);
   assign can_alloc = !slot_full &&
       (UsedW'(WindowWords) - used_words >= UsedW'(need_words));
   assign hold_stall = hold_valid && !hold_drop && hold_start && hold_beat == '0 && !can_alloc;

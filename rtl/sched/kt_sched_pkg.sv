@@ -16,9 +16,10 @@ package kt_sched_pkg;
     return layers > 5'(KtSchedHalfLanes);
   endfunction
 
-  function automatic logic [KtSchedSeqW-1:0] kt_sched_slot_words(input logic [4:0] layers);
+  function automatic logic [KtSchedSeqW-1:0] kt_sched_slot_words(
+      input logic [4:0] layers, input logic [KtSchedSeqW-1:0] symbols);
     logic [KtSchedSeqW-1:0] rows;
-    rows = KtSchedSeqW'(layers) + KtSchedSeqW'(KtSymbols);
+    rows = KtSchedSeqW'(layers) + symbols;
     return KtSchedSeqW'(KtSchedInfoWords) + (kt_sched_wide(layers) ? rows << 1 : rows);
   endfunction
 
