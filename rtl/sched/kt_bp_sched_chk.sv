@@ -5,6 +5,7 @@ module kt_bp_sched_chk
     parameter  int Slots       = 64,
     parameter  int WindowWords = 1856,
     parameter  int Entries     = 32,  // store entries of eight rows
+    parameter  int RetireGapMax = 1024,  // cycles the scheduler alone may take per retirement
     localparam int SlotW       = $clog2(Slots),
     localparam int EntryW      = $clog2(Entries),
     localparam int CountW      = $clog2(Slots + 1),
@@ -14,24 +15,41 @@ module kt_bp_sched_chk
     input logic               rst_n,
     input logic               gram_valid,
     input logic               gram_ready,
+    input logic               gram_last,
+    input logic [ KtTagW-1:0] gram_tag,
+    input logic [  KtScW-1:0] gram_sc,
+    input logic [ KtTags-1:0] abort,
+    input logic               alloc_event,
+    input logic [  SlotW-1:0] alloc_slot,
     input logic               hold_valid,
     input logic               hold_stall,
     input logic               can_alloc,
     input logic               chol_req_valid,
+    input logic               chol_req_ready,
+    input logic               chol_req_last,
     input logic [        5:0] chol_req_slot,
     input logic               chol_rsp_valid,
     input logic               chol_rsp_ready,
+    input logic               chol_rsp_last,
     input logic [        5:0] chol_rsp_slot,
     input logic               step_req_valid,
     input logic               step_req_ready,
+    input logic               step_req_last,
     input logic [        5:0] step_req_slot,
     input logic               step_rsp_valid,
     input logic               step_rsp_ready,
+    input logic               step_rsp_last,
+    input logic               step_rsp_pass,
     input logic [        5:0] step_rsp_slot,
     input logic               step_rsp_is_mf,
     input logic               step_overrun,
     input logic               sme_valid,
     input logic               sme_ready,
+    input logic               sme_last,
+    input logic [        5:0] sme_slot,
+    input logic [ KtTagW-1:0] sme_tag,
+    input logic [  KtScW-1:0] sme_sc,
+    input logic               sme_promoted,
     input logic [  Slots-1:0] slot_valid,
     input logic [  Slots-1:0] slot_decided,
     input logic [  Slots-1:0] slot_stepped,
@@ -83,6 +101,105 @@ module kt_bp_sched_chk
     input logic [ KtTagW-1:0] feed_tag,
     input logic [ KtTags-1:0] busy_tag
 );
+
+  // SUBCARRIER RECORDS
+  // Subcarriers enter with their first Gram row and must leave the SME link in that order. Only
+  // those of a job aborted since they entered may be passed over.
+  typedef struct {
+    logic [KtTagW-1:0] tag;
+    logic [KtScW-1:0]  sc;
+    bit                complete;  // every row taken
+    bit                aborted;
+  } entered_t;
+
+  entered_t entered[$];
+  logic gram_first;
+  logic [Slots-1:0] slot_chol;  // Cholesky request sent since allocation
+  logic [Slots-1:0] slot_step;  // step request sent
+  logic [Slots-1:0] slot_fail;  // step failed
+  int chol_owed;
+  int step_owed;
+  int retire_gap;
+  logic sme_retire;
+  logic retire_skipped;  // the last retirement passed over a live subcarrier
+  logic chol_req_end;
+  logic step_req_end;
+
+  assign sme_retire = sme_valid && sme_ready && sme_last;
+  assign chol_req_end = chol_req_valid && chol_req_ready && chol_req_last;
+  assign step_req_end = step_req_valid && step_req_ready && step_req_last;
+
+  function automatic bit retire_in_order(input logic [KtTagW-1:0] tag, input logic [KtScW-1:0] sc);
+    foreach (entered[i]) begin
+      if (entered[i].tag == tag && entered[i].sc == sc) return 1'b1;
+      if (!entered[i].aborted && !abort[entered[i].tag]) return 1'b0;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit live_waiting();
+    foreach (entered[i]) begin
+      if (entered[i].complete && !entered[i].aborted && !abort[entered[i].tag]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The records change on one edge in several places, which needs blocking writes.
+  // verilator lint_off BLKSEQ
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      entered.delete();
+      gram_first = 1'b1;
+      slot_chol <= '0;
+      slot_step <= '0;
+      slot_fail <= '0;
+      chol_owed <= 0;
+      step_owed <= 0;
+      retire_gap <= 0;
+      retire_skipped <= 1'b0;
+    end else begin
+      retire_skipped <= sme_retire && !retire_in_order(sme_tag, sme_sc);
+      foreach (entered[i]) begin
+        if (abort[entered[i].tag]) entered[i].aborted = 1'b1;
+      end
+      // An aborted subcarrier is closed at once, as its remaining rows may never come.
+      if (entered.size() != 0 && entered[$].aborted) gram_first = 1'b1;
+      if (sme_retire) begin
+        while (entered.size() != 0 &&
+               !(entered[0].tag == sme_tag && entered[0].sc == sme_sc)) begin
+          void'(entered.pop_front());
+        end
+        if (entered.size() != 0) void'(entered.pop_front());
+      end
+      if (gram_valid && gram_ready) begin
+        if (gram_first) entered.push_back('{tag: gram_tag, sc: gram_sc, complete: 1'b0,
+                                            aborted: abort[gram_tag]});
+        if (gram_last && entered.size() != 0) entered[$].complete = 1'b1;
+        gram_first = gram_last;
+      end
+      for (int s = 0; s < Slots; s++) begin
+        if (alloc_event && alloc_slot == SlotW'(s)) begin
+          slot_chol[s] <= 1'b0;
+          slot_step[s] <= 1'b0;
+          slot_fail[s] <= 1'b0;
+        end else begin
+          if (chol_req_end && chol_req_slot == 6'(s)) slot_chol[s] <= 1'b1;
+          if (step_req_end && step_req_slot == 6'(s)) slot_step[s] <= 1'b1;
+          if (step_rsp_valid && !step_rsp_pass && step_rsp_slot == 6'(s)) slot_fail[s] <= 1'b1;
+        end
+      end
+      chol_owed <= chol_owed + int'(chol_req_end) - int'(chol_rsp_valid && chol_rsp_last);
+      step_owed <= step_owed + int'(step_req_end) - int'(step_rsp_valid && step_rsp_last);
+      // Only cycles in which neither engine nor the SME holds anything back count.
+      if (sme_retire || free_event || !live_waiting()) begin
+        retire_gap <= 0;
+      end else if (chol_owed == 0 && step_owed == 0 && !(chol_req_valid && !chol_req_ready) &&
+                   !(step_req_valid && !step_req_ready) && !(sme_valid && !sme_ready)) begin
+        retire_gap <= retire_gap + 1;
+      end
+    end
+  end
+  // verilator lint_on BLKSEQ
 
   default clocking @(posedge clk);
   endclocking
@@ -173,6 +290,26 @@ module kt_bp_sched_chk
 
   a_step_handshake_stable :
   assert property (step_req_valid && !step_req_ready |=> step_req_valid && $stable(step_req_slot));
+
+  // SUBCARRIER ORDER AND INVERSES
+  a_retire_in_order :
+  assert property (!retire_skipped);
+
+  a_chol_once :
+  assert property (chol_req_end |-> !slot_chol[SlotW'(chol_req_slot)]);
+
+  a_step_once :
+  assert property (step_req_end |-> !slot_step[SlotW'(step_req_slot)]);
+
+  a_promoted_gets_chol :
+  assert property (chol_req_end |-> !slot_step[SlotW'(chol_req_slot)] ||
+                   slot_fail[SlotW'(chol_req_slot)]);
+
+  a_sme_promoted :
+  assert property (sme_valid |-> sme_promoted == slot_fail[SlotW'(sme_slot)]);
+
+  a_retire_gap :
+  assert property (retire_gap <= RetireGapMax);
 
   // COVERAGE
   c_window_full :
