@@ -1,6 +1,7 @@
 # FORMAL
 # Proofs are stem:task of a .sby file in dv/formal. Long runs go first.
-FORMAL_PROOFS := dma_rd:cover dma_rd:bmc job_queue:fixed job_queue:reach_reuse job_queue:inductive job_queue:resize \
+FORMAL_PROOFS := sched:bmc sched:progress sched:promote sched:cover_abort sched:cover_promote \
+                 dma_rd:cover dma_rd:bmc job_queue:fixed job_queue:reach_reuse job_queue:inductive job_queue:resize \
                  job_queue:reach_four job_queue:reach_wrap job_queue:reach_desc_error job_queue:reach_abort \
                  fifo:flops fifo:ram skid rd_arb:prove rd_arb:cover regs:prove regs:cover
 
