@@ -187,7 +187,7 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys tasks listed in ``dv/formal/formal.mk``. A unit under proof sits in a harness in ``dv/formal`` whose free inputs play its neighbours under the rules of their links. Each proved property is also a concurrent assertion in the unit's bound checker, so the simulations check it too. Every ``.sby`` file states its sizes, its depth and what it leaves out, and a bounded task whose properties hold to its depth reports ``PASS to depth N``. The FIFO, skid buffer, read arbiter, register block and job queue have their own tasks. The read manager's burst table and the scheduler's reassembly are proved at small sizes, because these are the places where simulation misses ordering faults most easily.
 
-The read manager (``dma_rd``) runs with four IDs, 128-bit beats, requests of 1 to 4 beats and a ``TIMEOUT`` of 3 cycles. Its subordinate takes addresses and returns beats after any delay, in any order between IDs, with ``RLAST`` on each burst's final beat and any response code. The harness follows each request through its bursts, so it knows the route and data of every beat, and counts the quiet cycles of every burst from its address, the address handshake and each beat. The manager restarts its timer a cycle after a beat, so a burst quiet for ``TIMEOUT`` cycles may have timed out and one quiet for ``TIMEOUT`` + 1 cycles has.
+The read manager (``dma_rd``) runs with four IDs, 128-bit beats, requests of 1 to 4 beats and a ``TIMEOUT`` of 3 cycles. Its subordinate takes addresses and returns beats after any delay, in any order between IDs, with ``RLAST`` on each burst's final beat and any response code. The harness follows each request through its bursts, so it knows the route and data of every beat, and counts the quiet cycles of every burst from its address, the address handshake and each beat. The manager restarts its timer a cycle after a beat, so a burst quiet for ``TIMEOUT`` cycles may have timed out and one quiet for ``TIMEOUT`` + 1 cycles has. Task ``dma_rd:bmc`` holds the properties below to depth 16, and ``dma_rd:cover`` drops a late beat at step 10 and reuses that burst's ID at step 12.
 
 .. list-table::
    :header-rows: 1
@@ -207,7 +207,7 @@ The read manager (``dma_rd``) runs with four IDs, 128-bit beats, requests of 1 t
    * - ``a_late_dropped``
      - no beat of a burst that was quiet for ``TIMEOUT`` + 1 cycles is delivered
 
-The scheduler (``sched``) runs with four slots, a window of 20 words, four inverse-store entries, one or two layers and one Y row per subcarrier (``Symbols``, 12 by default), and every job takes one of the three modes with S of 1 to 3. The Cholesky engine, the step engine and the SME are free responders. Cholesky completions start in any slot order after any delay, one per request. Step responses leave in request order after any delay, U rows with ``pass`` or one row without. The first lane of every Gram row, Cholesky row and step row carries a tag naming its subcarrier, source and row, and all other data is left out, so the proof follows tags and not values. Four slots are the fewest that work with one Y row. The feed starts the oldest slot again if that slot's last row is still in the 4-row SME FIFO when the feed comes round to it, which the other slots prevent only while they hold at least four rows between them. With 12 Y rows a single other slot does, but with two slots of two rows each the proof finds the stale rows sent again. The proof is split into tasks, because a deep run with every choice free does not finish in its budget:
+The scheduler (``sched``) runs with four slots, a window of 20 words, four inverse-store entries, one or two layers and one Y row per subcarrier (``Symbols``, 12 by default), and every job takes one of the three modes with S of 1 to 3. The Cholesky engine, the step engine and the SME are free responders. Cholesky completions start in any slot order after any delay, one per request. Step responses leave in request order after any delay, U rows with ``pass`` or one row without. The first lane of every Gram row, Cholesky row and step row carries a tag naming its subcarrier, source and row, and all other data is left out, so the proof follows tags and not values. Four slots are the fewest that work with one Y row. The feed starts the oldest slot again if that slot's last row is still in the 4-row SME FIFO when the feed comes round to it, which the other slots prevent only while they hold at least four rows between them. With 12 Y rows a single other slot does, but with two slots whose subcarriers have two rows each the proof finds the stale rows sent again. The proof is split into tasks, because a deep run with every choice free does not finish in its budget:
 
 .. list-table::
    :header-rows: 1
