@@ -39,6 +39,12 @@ module kt_bp_sched
     $error("kt_bp_sched: subcarrier info does not fit two window words");
   end
 
+  // The feed can reach the oldest slot while that slot's last rows still wait in its 4-row FIFO, and
+  // it would then send the freed slot's stale rows again. Enough rows in the other slots rule it out.
+  if ((Slots - 1) * (1 + Symbols) < 4) begin : g_feed_check
+    $error("kt_bp_sched: the other slots must hold at least the feed FIFO's four rows");
+  end
+
   if (StepRows < KtMaxLayers) begin : g_step_rows_check
     $error("kt_bp_sched: the step result buffer must hold one full result");
   end
