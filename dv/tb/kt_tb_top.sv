@@ -75,12 +75,17 @@ module kt_tb_top #(
   kt_tb_apb_chk u_apb_chk (.*);
   kt_tb_axi_mem u_mem (.*);
   kt_tb_axi_chk u_axi_chk (.*);
+`ifdef KT_TB_NETLIST
+  // A netlist has its parameters built in.
+  kt_mud u_dut (.*);
+`else
   kt_mud #(
       .KT_HAS_IDFT    (KT_HAS_IDFT),
       .KT_HAS_PRECODER(KT_HAS_PRECODER)
   ) u_dut (
       .*
   );
+`endif
 
   // RUN STATE
   longint unsigned cycle = 0;
@@ -411,11 +416,13 @@ module kt_tb_top #(
         if (j.writes_once()) check_once(j.precoder_addr, hi, {name, " precoder"});
       end
     end
+`ifndef KT_TB_NETLIST
     if (j.code == CodeOk) begin
       longint unsigned want = 12 * longint'(j.subcarriers()) * j.layers;
       longint unsigned got = re_seen.exists(j.job_id) ? re_seen[j.job_id] : 0;
       if (got != want) fail($sformatf("%s: %0d equalized REs on the monitor, expected %0d", name, got, want));
     end
+`endif
 
     // cycle bound, counted from the later of the arrival and the previous job's completion
     if (j.has_status()) begin
@@ -662,6 +669,9 @@ module kt_tb_top #(
     if ($value$plusargs("seed=%d", test_seed)) void'($urandom(test_seed));
     void'($value$plusargs("test=%s", test_name));
     $display("[tb] test %s seed %0d", test_name, test_seed);
+`ifdef KT_TB_NETLIST
+    $display("[tb] netlist build: ports only, without the RE monitor and the bound checkers");
+`endif
     if ($test$plusargs("minimal_build") && (KT_HAS_IDFT || KT_HAS_PRECODER))
       fail("+minimal_build given to a testbench of the default build");
     kt_model_reset();
