@@ -121,6 +121,30 @@ pnr-%:
 # Plusargs may follow the call.
 fourstate_run = $(TOOLS_DIR)/fourstate_run.sh $(1) $(2) '$(6)' $(SEED) $(3) $(4)
 
+# NETLIST SIMULATION
+# The netlist runs take the default build with the Gram array at 64 lanes,
+# because the full-size netlist is too large to simulate here. Synthesis of
+# the netlist is a target of its own, and the runs fail when it is missing.
+NETLIST_PARAMS ?= KT_GRAM_LANES=64
+NETLIST_DIR    ?= $(BUILD_DIR)/netlist
+NETLIST        ?= $(NETLIST_DIR)/kt_mud.v
+
+NETLIST_TEST   ?= top_smoke
+ASAP7_CELLS    := $(ASAP7_DIR)/verilog/stdcell
+netlist_run     = $(TOOLS_DIR)/netlist_run.sh $(1) $(2) $(NETLIST) $(ASAP7_CELLS) $(SEED) $(JOBS) $(3) $(4)
+
+.PHONY: netlist netlist-xstart netlist-test
+netlist:
+	@mkdir -p $(NETLIST_DIR)
+	@$(call gatesyn_run,$(NETLIST_DIR)/kt_mud,kt_mud,$(RTL_F),$(NETLIST_PARAMS))
+
+netlist-xstart:
+	@$(call netlist_run,$(NETLIST_DIR)/xstart,kt_tb_xstart,'\[xstart\] PASSED',-f dv/tb/kt_tb_xstart.f)
+
+netlist-test:
+	@$(call netlist_run,$(NETLIST_DIR)/$(NETLIST_TEST),kt_tb_top,'\[tb\] $(NETLIST_TEST) PASSED', \
+	  -f dv/tb/kt_tb_netlist.f -f $(TOP_TB_DPI) +seed=$(SEED) +test=$(NETLIST_TEST))
+
 # EQUIVALENCE
 # The checker refuses inputs in its working folder and paths through links,
 # so it runs in the real folder with everything under out/.
