@@ -121,7 +121,7 @@ module kt_tb_xstart;
   // CONTROL OUTPUTS
   // The first eight must be low in reset.
   logic  [Controls-1:0] control;
-  string                control_name [Controls];
+  string                control_name[Controls];
 
   assign control = {
     irq,
