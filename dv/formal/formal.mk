@@ -6,5 +6,7 @@ FORMAL_PROOFS := sched:bmc sched:progress sched:promote sched:cover_abort sched:
                  fifo:flops fifo:ram skid rd_arb:prove rd_arb:cover regs:prove regs:cover
 
 .PHONY: formal
+# sched:progress takes about 400 s of CPU alone, and CI runs the proofs beside coverage and mutants,
+# so each task may take 30 minutes of wall time before it counts as failed.
 formal:
-	python3 dv/formal/run_formal.py --build $(BUILD_DIR)/formal --jobs $(JOBS) $(FORMAL_PROOFS)
+	python3 dv/formal/run_formal.py --build $(BUILD_DIR)/formal --jobs $(JOBS) --timeout 1800 $(FORMAL_PROOFS)
