@@ -53,7 +53,14 @@ Coverage and mutants
 - The new unit test ``prec_tap`` hits ``c_buffer_full``, ``c_link_held_by_tap`` and ``c_drop_behind_inverse`` of the channel tap in the same run, with every line and branch of the tap. No top-level test reaches the three, and the first two cannot be reached from the ports. A channel stays in the tap buffer only while its subcarrier is between the two taps, where the window and the Gram array hold about 70 subcarriers, so at 64 antennas no more than seven channels (224 beats) wait there. ``top_precoder_backpressure`` stops the write port for 300 to 3,000 cycles at a time and ``top_precoder_abort`` for 12,000 cycles around an abort, and the buffer peaks at 192 and 200 of its 256 beats, with the link never held by the tap.
 - Cover point ``c_drop_behind_inverse`` of the channel tap is not reached at the top level. ``top_precoder_abort`` aborts an export job while the write port is stopped and the channels of four or five of its RBs wait in the tap buffer, with the next export job right behind it. Once the port opens, the tap drops those channels at one per 33 cycles, and the key of the next job's first inverse arrives too late to be seen behind any of them. In the 12 aborts of seeds 1 and 2 it arrived during the last drop once (14 cycles before its end), in the cycle the last drop ended or one cycle later five times, and 32 to 327 cycles later in the other six, where the next job has more antennas, layers or an approximate mode. That the key so often arrives exactly as the last drop ends suggests that the next inverse waits for the drops, which would leave the cover point unreachable from the ports. The timing figures come from a monitor of the cover conditions that was bound to the tap for these four-state runs and is not committed. The coverage build counts no hit of the point in ``top_precoder_abort`` at seed 1 either.
 
-``make formal`` passes its 15 tasks on the merged design and runs in ``.ci/run``.
+``make formal`` passes its 22 tasks and runs in ``.ci/run``. Seven of them are new: bounded proofs of the read manager's burst table (depth 16) and of the scheduler's reassembly (depths 22 to 33), with the properties and depths in ``doc/design.rst``. Their limits:
+
+- The scheduler proofs are bounded and split by environment. With every choice free the proof reaches depth 22, which holds no promoted retirement. Promotion is proved only for approximate-mode jobs of one layer with request links that never stall, retirement after an abort is covered and not asserted, and progress is proved only for exact-mode jobs without aborts, with the engines and the SME answering within 2 cycles. No unbounded proof of either unit closed (``abc pdr`` ran for minutes past depth 24 without a result).
+- ``sched:progress`` takes about 400 s of CPU, above the five minutes aimed at for one task.
+- ``a_retire_once`` has not been shown to fail by a planted fault. The new concurrent assertions in the checkers were shown to fail only through their twins in the formal harnesses, not in simulation.
+- ``kt_bp_sched_chk.a_retire_gap`` allows 1,024 cycles between retirements, and the tight bound of 26 cycles holds only in the proof. The check that the X rows come from the subcarrier's own inverse exists only in the proof, because it needs the row tags.
+- The read manager's proof leaves out wrong RLAST, changes of ``TIMEOUT``, the contents of error events and the port timeout, and ``kt_dma_rd_chk`` does not judge bursts in flight when ``TIMEOUT`` changes. The scheduler proofs leave out matrix and Y values, the information words, rows above 8 layers, the transform-pass hold and resets after the first.
+- The proof found that the scheduler's feed sends a freed slot's stale rows again when the other slots hold fewer than the four rows of its FIFO. No shipped build can reach it, and ``kt_bp_sched`` now refuses such sizes at elaboration. Likewise ``kt_dma_rd`` with data below 128 bits would make a burst of zero beats at a 4 KB boundary, because the page's beat count does not fit its 9-bit count. The design uses 512 and 1,024 bits only, and that limit has no elaboration check.
 
 Each exclusion of ``dv/coverage/exclusions.txt`` names the text of its first line, and of its last line for a range, and ``make coverage`` fails when the source no longer reads so there.
 
@@ -237,7 +244,9 @@ The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset.
 - ``EQ_UNIT=kt_ctl_flat`` and ``EQ_UNIT=kt_dma_wr_flat``, each with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles. The RTL reference of each holds an unknown constant (finding ``x Const``), which the proof lets take any value, so that part of the claim is looser. Its source has not been traced.
 
-The routed netlists of the other units have not been checked, and no synthesized or routed netlist has been simulated from X.
+The routed netlists of the other units have not been checked.
+
+No synthesized netlist of the top has been simulated. ``make netlist`` synthesizes the default build with the Gram array at 64 lanes, the smallest that it accepts, and ``make netlist-xstart`` and ``make netlist-test`` run the X-start check and ``top_smoke`` on it. The synthesis needs more than 11.4 GB and more than 24 minutes, and it has not completed on this machine beside the layouts, so the release checks on the netlist are unmet. The same X-start check runs on the RTL in ``make test-top_xstart``. The netlist build of the top testbench has no RE monitor and no bound checkers, so it does not check the equalized symbols, the RE count per job or the error bound.
 
 Weaknesses
 ----------
