@@ -325,52 +325,54 @@ Factorization
 
 M is split into four radices r_0 to r_3 by taking, again and again, the largest of 10, 9, 8, 6, 5, 4, 3 and 2 that divides what is left, and padding with radix 1 up to four stages. Every supported length needs at most four (3,240 gives 10, 9, 9, 4 and 3,072 gives 8, 8, 8, 6). With ``L_s = r_0 ... r_(s-1)`` (L_0 = 1) and ``S_s = M / (L_s r_s)``, stage s is a decimation-in-time step of the Stockham kind, so the output comes out in natural order without a digit reversal.
 
-Each stage reads a buffer B_s of M complex values with 21-bit I and Q and has a frame exponent E_s. B_0 holds the input points unchanged and E_0 = 0.
+Each stage reads a buffer B_s of M complex values with 23-bit I and Q and has a frame exponent E_s. B_0 holds the input points unchanged and E_0 = 0.
 
 Stage
 ~~~~~
 
-1. Headroom. ``m = OR of fold(v)`` over every I and Q value of B_s, and ``h = 0`` if m = 0, else ``20 - nbits(m)``.
+1. Headroom. ``m = OR of fold(v)`` over every I and Q value of B_s, and ``h = 0`` if m = 0, else ``22 - nbits(m)``.
 2. For each twiddle row n0 from 0 to L_s - 1, each butterfly j from 0 to S_s - 1 and each input p from 0 to r - 1 (r = r_s):
 
    - ``a_p = B_s[j + S_s p + r S_s n0] 2^h``
-   - ``z_p = rnd(a_p tw(phi_p), 17)`` with the phase ``phi_p = (n0 p G_s) mod 2^32`` and ``G_s = round(2^32 / (L_s r))``
+   - ``z_p = rnd(a_p tw(phi_p), 19)`` with the phase ``phi_p = (n0 p G_s) mod 2^32`` and ``G_s = round(2^32 / (L_s r))``
 
 3. For each output q from 0 to r - 1, with ``Z_q = sum over p of z_p c(r, q p mod r)``:
 
-   - ``X_q = rne(Z_q, 17 + g_r)`` when I and Q of this value both lie in ``[-2^18, 2^18)``,
-   - otherwise ``X_q = 4 rne(Z_q, 19 + g_r)`` for I and Q,
+   - ``X_q = rne(Z_q, 19 + g_r)`` when I and Q of this value both lie in ``[-2^20, 2^20)``,
+   - otherwise ``X_q = 4 rne(Z_q, 21 + g_r)`` for I and Q,
 
    written to ``B_(s+1)[j + S_s n0 + (M / r) q]``.
 
 4. ``E_(s+1) = E_s - h + g_r``.
 
-Here ``round(v)`` is ``floor(v + 0.5)`` of a real value, ``c(r, e) = (round(2^17 cos(2 pi e / r)), round(2^17 sin(2 pi e / r)))`` is a butterfly root in Q1.17, and g_r is the smallest integer with ``r sqrt(2) <= 2^(g_r)``, so g is 2 for radix 2, 3 for radices 3 to 5 and 4 for radices 6 to 10. A padding stage (radix 1) has g = 0 and writes its shifted input unchanged.
+Here ``round(v)`` is ``floor(v + 0.5)`` of a real value, ``c(r, e) = (round(2^19 cos(2 pi e / r)), round(2^19 sin(2 pi e / r)))`` is a butterfly root in Q1.19, and g_r is the smallest integer with ``r sqrt(2) <= 2^(g_r)``, so g is 2 for radix 2, 3 for radices 3 to 5 and 4 for radices 6 to 10. A padding stage (radix 1) has g = 0 and writes its shifted input unchanged.
 
-``rne(x, s) = floor((x + 2^(s-1) - 1 + b) / 2^s)``, with b bit s of x, rounds half to even. It is used for the butterfly outputs only, because sums over the roots 1, -1, j and -j have 17 zero low bits, and rounding half up would then bias the DC output by several LSB at M = 3,240.
+``rne(x, s) = floor((x + 2^(s-1) - 1 + b) / 2^s)``, with b bit s of x, rounds half to even. It is used for the butterfly outputs only, because sums over the roots 1, -1, j and -j have 19 zero low bits, and rounding half up would then bias the DC output by several LSB at M = 3,240.
 
-Step 3 keeps every value of B within 19 bits or at a multiple of 4, so a buffer word of 39 bits holds it exactly. Only values with I or Q of at least 2^18 in magnitude, a quarter of the 21-bit range, take the coarse step, and every other value is rounded to 2^-20 of the range. A frame with one large peak, such as an output that saturates far beyond 16 bits, therefore does not coarsen the rounding of the rest. The rule also holds for the value ``a_p`` that a padding stage writes, which it leaves unchanged.
+Step 3 keeps every value of B within 21 bits or at a multiple of 4, so a buffer word of 43 bits holds it exactly. Only values with I or Q of at least 2^20 in magnitude, a quarter of the 23-bit range, take the coarse step, and every other value is rounded to 2^-22 of the range. A frame with one large peak, such as an output that saturates far beyond 16 bits, therefore does not coarsen the rounding of the rest. The rule also holds for the value ``a_p`` that a padding stage writes, which it leaves unchanged.
 
-With these shifts no value can overflow: ``|a_p| <= 2^20``, z fits 22 bits, every sum fits 42 bits and ``|X_q| <= 0.89 * 2^20`` at radices 2 to 10, so B never saturates. The frame exponent stays within -76 to 11.
+With these shifts no value can overflow: ``|a_p| <= 2^22``, z fits 24 bits, every sum fits 46 bits and ``|X_q| <= 0.89 * 2^22`` at radices 2 to 10, so B never saturates. The frame exponent stays within -84 to 9.
 
 Twiddle
 ~~~~~~~
 
 ``tw(phi)`` is formed from a 20-bit index ``i = floor((phi + 2^11) / 2^12) mod 2^20``:
 
-- ``Q[k] = (round(2^17 cos(2 pi k / 1024)), round(2^17 sin(2 pi k / 1024)))`` for k from 0 to 255.
+- ``Q[k] = (round(2^19 cos(2 pi k / 1024)), round(2^19 sin(2 pi k / 1024)))`` for k from 0 to 255.
 - The coarse factor C is ``Q[floor(i / 2^10) mod 256]`` turned by ``floor(i / 2^18)`` quarter turns, where one quarter turn maps (a, b) to (-b, a).
-- The fine factor is ``F = (round(2^17 cos(2 pi f / 2^20)), round(2^17 sin(2 pi f / 2^20)))`` with ``f = i mod 2^10``.
-- ``tw(phi) = rnd(C F, 17)``, a Q1.17 value within 2 LSB of ``2^17 exp(j 2 pi phi / 2^32)``.
+- The fine factor is ``F = (round(2^19 cos(2 pi f / 2^20)), round(2^19 sin(2 pi f / 2^20)))`` with ``f = i mod 2^10``.
+- ``tw(phi) = rnd(C F, 19)``, a Q1.19 value within 3.5 LSB of ``2^19 exp(j 2 pi phi / 2^32)``.
+
+The index drops the low 12 bits of the phase, which moves the angle by up to ``pi / 2^21`` and a component by up to 1.6 LSB. The two table entries and the final rounding add at most 1.8 LSB.
 
 Normalization
 ~~~~~~~~~~~~~
 
 After the fourth stage, with V = B_4 and E = E_4, t is the smallest integer with ``4^t >= M`` and ``N = round(2^(16+t) / sqrt(M))``, which lies in [2^16, 2^17). The output is
 
-``y_n = sat(rnd(V_n N, min(16 + t - E, 38)), 16)`` for I and Q.
+``y_n = sat(rnd(V_n N, min(16 + t - E, 40)), 16)`` for I and Q.
 
-The shift is at least 11 for every input, and products stay below 2^37, so a shift capped at 38 gives the same result as the full one.
+The shift is at least 13 for every input, and products stay below 2^39, so a shift capped at 40 gives the same result as the full one.
 
 Error bound
 ~~~~~~~~~~~
@@ -384,15 +386,15 @@ where sigma is the RMS of the exact output over its I and Q values. At unit ener
 
 The bound rests on two terms, which we derive per stage in output LSB. The stages after stage s and the normalization are unitary up to the factors that the frame exponents take out, so one LSB of B_(s+1) is worth ``w_s = 2^(E_(s+1)) / sqrt(L_(s+1))`` in the output, and an error of a value of B_(s+1) reaches the outputs with that weight. Let P_s be the largest I or Q of the stage's input in the same units, ``2^(E_s) / sqrt(L_s)`` per LSB of B_s.
 
-- Rounding. Stage s rounds z to one LSB of its scaled input and X to one LSB of B_(s+1) (four for a coarse value). The headroom puts the largest scaled component at 2^19 to 2^20, so w_s is ``2^(g_s - 20)`` to ``2^(g_s - 19)`` times ``P_s / sqrt(r_s)``. Roundings that are independent and uniform give about ``w_s / sqrt(12)`` RMS on every value that is not zero.
-- Roots and twiddles. A root component is within 2^-18 of its value and a twiddle component within 2^-16, so a butterfly output of stage s takes an error of up to ``r_s 2^-18 + 2^-16`` times the largest magnitude of its inputs, which the later stages carry unitarily to the outputs that share the butterfly.
+- Rounding. Stage s rounds z to one LSB of its scaled input and X to one LSB of B_(s+1) (four for a coarse value). The headroom puts the largest scaled component at 2^21 to 2^22, so w_s is ``2^(g_s - 22)`` to ``2^(g_s - 21)`` times ``P_s / sqrt(r_s)``. Roundings that are independent and uniform give about ``w_s / sqrt(12)`` RMS on every value that is not zero.
+- Roots and twiddles. A root component is within 2^-20 of its value and a twiddle component within 2^-17, so a butterfly output of stage s takes an error of up to ``r_s 2^-20 + 2^-17`` times the largest magnitude of its inputs, which the later stages carry unitarily to the outputs that share the butterfly.
 
-For a frame whose energy is spread over its values, every P_s is a few times sigma, the rounding term is about 10^-5 sigma per stage, and the relative term is spread evenly, which gives the part in sigma above. Neither term is bounded by sigma in general, because P_s can reach ``sqrt(2 L_s) 32,767`` while sigma is as small as ``32,767 sqrt(L_s / M)``:
+For a frame whose energy is spread over its values, every P_s is a few times sigma, the rounding term is about 3 10^-6 sigma per stage, and the relative term is spread evenly, which gives the part in sigma above. Neither term is bounded by sigma in general, because P_s can reach ``sqrt(2 L_s) 32,767`` while sigma is as small as ``32,767 sqrt(L_s / M)``:
 
-- An input that gathers its energy into the partial sums of one stage (a full-scale tone on the L_s inputs of one butterfly group, small values elsewhere) sets w_s from those sums, and every other value carries that rounding. At M = 3,072 and s = 3 this is up to 13 LSB, or 3.8 LSB RMS, against a limit of 2.1 to 2.5 LSB RMS at the sigma of such inputs.
-- An output that saturates far beyond 16 bits has a peak of up to ``sqrt(2 M) 32,767``, and the outputs that share the last butterflies with it take the relative term times that peak. When the twiddle errors of the last stage add up this is about 2^-16 of the peak, some 40 LSB at M = 3,240, against a peak limit of 22 LSB at sigma = 32,767.
+- An input that gathers its energy into the partial sums of one stage (a full-scale tone on the L_s inputs of one butterfly group, small values elsewhere) sets w_s from those sums, and every other value carries that rounding. At M = 3,072 and s = 3 this is up to 3.3 LSB, or about 1 LSB RMS, against a limit of 2.1 to 2.5 LSB RMS at the sigma of such inputs.
+- An output that saturates far beyond 16 bits has a peak of up to ``sqrt(2 M) 32,767``, and the outputs that share the last butterflies with it take the relative term times that peak. When the twiddle errors of the last stage add up this is about 2^-17 of the peak, some 20 LSB at M = 3,240, against a peak limit of 22 LSB at sigma = 32,767.
 
-The bound therefore holds only for inputs that neither gather their energy in this way nor align these errors. With the word widths above it is not derived for every input, and ``make test-model_idft_gathered`` exceeds it (1.28 of the RMS limit at M = 3,072). Each further bit of the stage values halves the rounding term, and each further bit of the roots and twiddles halves the relative term.
+The widths above are chosen so that both cases stay within the bound. Over 636 gathered transforms (every length, groups of stages 1, 2 and 3, four draws each) ``make test-model_idft_gathered`` reaches 0.45 of the RMS limit and 0.29 of the peak limit, and over 424 saturating transforms ``make test-model_idft_saturation`` reaches 0.08 and 0.25. The saturating estimate above assumes that the twiddle errors align, which leaves little margin, and neither estimate is a proof for every input, so the bound is not derived for every input. Each further bit of the stage values halves the rounding term, and each further bit of the roots and twiddles halves the relative term.
 
 DFT-s-OFDM transform pass
 -------------------------

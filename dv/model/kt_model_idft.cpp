@@ -43,12 +43,12 @@ int64_t round_real(long double v) { return int64_t(std::floor(v + 0.5L)); }
 const long double kPi = 3.141592653589793238462643383279502884L;
 
 // WIDTHS
-const int kFrac = 17;        // twiddles and butterfly roots, Q1.17
-const int kValueBits = 21;   // I and Q of a buffer value
-const int kStoreBits = 19;   // stored I and Q of a value at the fine scale
-const int kAccBits = 42;     // butterfly sums
-const int kShiftCap = 38;    // products V N stay below 2^37
-const long double kUnit = 131072.0L;
+const int kFrac = 19;        // twiddles and butterfly roots, Q1.19
+const int kValueBits = 23;   // I and Q of a buffer value
+const int kStoreBits = 21;   // stored I and Q of a value at the fine scale
+const int kAccBits = 46;     // butterfly sums
+const int kShiftCap = 40;    // products V N stay below 2^39
+const long double kUnit = 524288.0L;
 
 struct cplx {
   int64_t re, im;

@@ -1627,7 +1627,7 @@ void idft_against_direct(const std::vector<std::string> &kinds, int draws = 1) {
         worst_peak[kind] = std::max(worst_peak[kind], e.peak / peak_limit);
 
         for (int s = 0; s <= KT_MODEL_IDFT_STAGES; s++) worst_exp = std::max(worst_exp, int(info.frame_exp[s]));
-        check(info.frame_exp[4] >= -76 && info.frame_exp[4] <= 11, "idft: M %d %s E_4 %d", points, kinds[kind].c_str(),
+        check(info.frame_exp[4] >= -84 && info.frame_exp[4] <= 9, "idft: M %d %s E_4 %d", points, kinds[kind].c_str(),
               info.frame_exp[4]);
         least_shift = std::min(least_shift, int(info.shift));
         worst_butterfly = std::max(worst_butterfly, int(info.peak_butterfly));
@@ -1637,11 +1637,11 @@ void idft_against_direct(const std::vector<std::string> &kinds, int draws = 1) {
   for (size_t kind = 0; kind < kinds.size(); kind++)
     std::printf("idft %-8s: worst RMS %.2f and worst peak %.2f of their limits over %d draws\n", kinds[kind].c_str(),
                 worst_rms[kind], worst_peak[kind], 53 * draws);
-  std::printf("idft: largest frame exponent %d, least normalization shift %d, largest butterfly output %.3f of 2^20\n",
-              worst_exp, least_shift, worst_butterfly / 1048576.0);
+  std::printf("idft: largest frame exponent %d, least normalization shift %d, largest butterfly output %.3f of 2^22\n",
+              worst_exp, least_shift, worst_butterfly / 4194304.0);
   check(range_errors == 0, "idft: %d values outside their widths", range_errors);
-  check(least_shift >= 11, "idft: normalization shift %d below 11", least_shift);
-  check(worst_butterfly <= 0.89 * 1048576, "idft: butterfly output %d above 0.89 2^20", worst_butterfly);
+  check(least_shift >= 13, "idft: normalization shift %d below 13", least_shift);
+  check(worst_butterfly <= 0.89 * 4194304, "idft: butterfly output %d above 0.89 2^22", worst_butterfly);
 }
 
 void test_idft() {
@@ -1677,11 +1677,11 @@ void test_idft() {
     }
     check(product == points && order && stages == 4 - padding, "idft: M %d factors as %d %d %d %d", points, radix[0],
           radix[1], radix[2], radix[3]);
-    // The input has 16 bits, so h is at least 5 in the first stage and at least 0 after it.
+    // The input has 16 bits, so h is at least 7 in the first stage and at least 0 after it.
     int t = 0;
     while ((1 << (2 * t)) < points) t++;
-    check(gain - 5 <= 11 && 16 + t - (gain - 5) >= 11, "idft: M %d allows E up to %d, shift %d", points, gain - 5,
-          16 + t - (gain - 5));
+    check(gain - 7 <= 9 && 16 + t - (gain - 7) >= 13, "idft: M %d allows E up to %d, shift %d", points, gain - 7,
+          16 + t - (gain - 7));
     double norm = std::ldexp(1.0, 16 + t) / std::sqrt(double(points));
     check(tie_distance(norm) > 1e-6 && norm >= 65536 && norm < 131072, "idft: M %d normalization %.6f", points, norm);
   }
@@ -1696,18 +1696,18 @@ void test_idft() {
   int ties = 0;
   for (int k = 0; k < 1024; k++) {
     double angle = 2 * M_PI * k / 1024, fine = 2 * M_PI * k / 1048576;
-    if (k < 256) ties += tie_distance(131072 * std::cos(angle)) < 1e-6 || tie_distance(131072 * std::sin(angle)) < 1e-6;
-    ties += tie_distance(131072 * std::cos(fine)) < 1e-6 || tie_distance(131072 * std::sin(fine)) < 1e-6;
+    if (k < 256) ties += tie_distance(524288 * std::cos(angle)) < 1e-6 || tie_distance(524288 * std::sin(angle)) < 1e-6;
+    ties += tie_distance(524288 * std::cos(fine)) < 1e-6 || tie_distance(524288 * std::sin(fine)) < 1e-6;
   }
   for (int r = 1; r <= 10; r++)
     for (int e = 0; e < r; e++) {
-      double c = 131072 * std::cos(2 * M_PI * e / r), s = 131072 * std::sin(2 * M_PI * e / r);
+      double c = 524288 * std::cos(2 * M_PI * e / r), s = 524288 * std::sin(2 * M_PI * e / r);
       ties += (tie_distance(c) < 1e-6 && std::fabs(c - std::round(c)) > 1e-6) ||
               (tie_distance(s) < 1e-6 && std::fabs(s - std::round(s)) > 1e-6);
     }
   check(ties == 0, "idft: %d table entries within 1e-6 of a rounding tie", ties);
 
-  // twiddle within 2 LSB per component
+  // twiddle within 3.5 LSB per component
   double twiddle_worst = 0;
   int twiddle_bad = 0;
   for (uint64_t n = 0; n < (uint64_t(1) << 20) + 100000; n++) {
@@ -1715,12 +1715,12 @@ void test_idft() {
     int32_t re, im;
     kt_model_idft_twiddle(phase, &re, &im);
     double angle = 2 * M_PI * (phase / 4294967296.0);
-    double error = std::max(std::fabs(re - 131072 * std::cos(angle)), std::fabs(im - 131072 * std::sin(angle)));
+    double error = std::max(std::fabs(re - 524288 * std::cos(angle)), std::fabs(im - 524288 * std::sin(angle)));
     twiddle_worst = std::max(twiddle_worst, error);
-    twiddle_bad += error > 2;
+    twiddle_bad += error > 3.5;
   }
   std::printf("idft twiddle: worst component error %.3f LSB\n", twiddle_worst);
-  check(twiddle_bad == 0, "idft: %d twiddles more than 2 LSB off", twiddle_bad);
+  check(twiddle_bad == 0, "idft: %d twiddles more than 3.5 LSB off", twiddle_bad);
 
   // zero in, zero out
   for (int rb : counts) {

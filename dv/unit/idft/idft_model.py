@@ -3,9 +3,9 @@ import math
 
 RADICES = (10, 9, 8, 6, 5, 4, 3, 2)
 STAGES = 4
-MANT_W = 21
-STORE_W = 19
-FRAC = 17
+MANT_W = 23
+STORE_W = 21
+FRAC = 19
 UNIT = 1 << FRAC
 PHASE_BITS = 32
 COARSE_BITS = 10
