@@ -36,7 +36,7 @@ bind kt_idft_stage kt_idft_stage_chk #(
     .frame_start(frame_start),
     .drain      (drain),
     .radix      (rd_params.radix),
-    .butterfly_first(valid[9] && side[9].first),
+    .butterfly_first(valid[11] && side[11].first),
     .acc_re     (acc_re),
     .acc_im     (acc_im),
     .load       (load),

@@ -25,7 +25,11 @@ module kt_idft_stage
   localparam int PhaseDrop = KtIdftPhaseW - TwiddleIndexW;
   localparam int QuarterW = KtIdftCoarseW - 2;
   localparam int TwProductW = 2 * KtIdftTwW;
-  localparam int ZProductW = KtIdftMantW + KtIdftTwW;
+  localparam int TwLowW = 11;  // unsigned low part of a twiddle in the twiddle products
+  localparam int TwHighW = KtIdftTwW - TwLowW;
+  localparam int ZHighW = KtIdftMantW + TwHighW;
+  localparam int ZLowW = KtIdftMantW + TwLowW;
+  localparam int ZSumW = ZHighW + TwLowW + 1;
   localparam int TwSmallW = KtIdftTwW + KtIdftFineDeficitW + 1;
   localparam int TwCrossW = KtIdftTwW + KtIdftFineImW;
   localparam logic signed [TwProductW-1:0] TwRound = TwProductW'(1) << (KtIdftTwFrac - 1);
@@ -33,7 +37,7 @@ module kt_idft_stage
   localparam int RootLowW = 11;  // signed low part of a root in the lane products
   localparam int RootHighW = KtIdftTwW - RootLowW;
   localparam int PartialHighW = KtIdftZW + RootHighW;
-  localparam int PartialLowW = KtIdftZW + RootLowW - 1;  // |z| stays below 1.5 2^20
+  localparam int PartialLowW = KtIdftZW + RootLowW - 1;  // |z| stays below 1.5 2^22
   localparam int TokenW = $bits(kt_idft_token_t);
 
   typedef logic signed [KtIdftZW-1:0] z_t;
@@ -49,6 +53,17 @@ module kt_idft_stage
     root_part_t im;
   } root_split_t;
   typedef logic signed [KtIdftAccW-1:0] acc_t;
+
+  // A twiddle component is kept as high 2^11 + low with low in [0, 2^11).
+  typedef struct packed {
+    logic signed [TwHighW-1:0] high;
+    logic [TwLowW-1:0]         low;
+  } tw_part_t;
+
+  typedef struct packed {
+    tw_part_t re;
+    tw_part_t im;
+  } tw_split_t;
 
   // Per-token information that travels beside the data.
   typedef struct packed {
@@ -277,7 +292,7 @@ module kt_idft_stage
 
   // PIPELINE CONTROL
   // Stage k of these arrays holds the token k edges after its issue.
-  localparam int Steps = 9;
+  localparam int Steps = 11;
 
   logic                           valid      [1:Steps];
   side_t                          side       [1:Steps];
@@ -319,8 +334,9 @@ module kt_idft_stage
   logic signed [TwSmallW-1:0]     tw_small_4 [2];  // coarse factor times the deficit
   logic signed [TwCrossW-1:0]     tw_cross_4 [2];  // coarse factor times the fine imaginary part
   kt_idft_tw_t                    twiddle_4;
-  (* keep *) kt_idft_tw_t         twiddle_5;
-  (* keep *) kt_idft_tw_t         twiddle_cross_5;  // copy for the cross products
+  tw_split_t                      twiddle_split_4;
+  (* keep *) tw_split_t           twiddle_5;
+  (* keep *) tw_split_t           twiddle_cross_5;  // copy for the cross products
 
   always_ff @(posedge clk) begin
     tw_index <= TwiddleIndexW'((phase + (KtIdftPhaseW'(1) << (PhaseDrop - 1))) >> PhaseDrop);
@@ -339,22 +355,24 @@ module kt_idft_stage
     fine_im_re_3 <= KtIdftFineImW'(fine_2.im);
     fine_im_im_3 <= KtIdftFineImW'(fine_2.im);
 
-    // The real part of the fine factor is 2^17 less at most 2, and its imaginary
-    // part stays below 2^10, so C F needs no full multiplier.
+    // The real part of the fine factor is 2^19 less at most 10, and its imaginary
+    // part stays below 2^12, so C F needs no full multiplier.
     coarse_4 <= coarse_3;
     tw_small_4[0] <= coarse_3.re * $signed({1'b0, fine_deficit_3});
     tw_small_4[1] <= coarse_3.im * $signed({1'b0, fine_deficit_3});
     tw_cross_4[0] <= coarse_3.im * fine_im_re_3;
     tw_cross_4[1] <= coarse_3.re * fine_im_im_3;
 
-    twiddle_5 <= twiddle_4;
-    twiddle_cross_5 <= twiddle_4;
+    twiddle_5 <= twiddle_split_4;
+    twiddle_cross_5 <= twiddle_split_4;
   end
 
   assign twiddle_4.re = KtIdftTwW'(((TwProductW'(coarse_4.re) <<< KtIdftTwFrac) + TwRound
       - TwProductW'(tw_small_4[0]) - TwProductW'(tw_cross_4[0])) >>> KtIdftTwFrac);
   assign twiddle_4.im = KtIdftTwW'(((TwProductW'(coarse_4.im) <<< KtIdftTwFrac) + TwRound
       - TwProductW'(tw_small_4[1]) + TwProductW'(tw_cross_4[1])) >>> KtIdftTwFrac);
+  assign twiddle_split_4.re = '{high: twiddle_4.re[KtIdftTwW-1:TwLowW], low: twiddle_4.re[TwLowW-1:0]};
+  assign twiddle_split_4.im = '{high: twiddle_4.im[KtIdftTwW-1:TwLowW], low: twiddle_4.im[TwLowW-1:0]};
 
   // DATA ALIGNMENT
   kt_idft_cplx_t                  value_2;
@@ -376,23 +394,37 @@ module kt_idft_stage
   end
 
   // TWIDDLE PRODUCT
-  logic signed [ZProductW-1:0]    z_product_6 [4];
+  // Each product is split at bit 11 of the twiddle, as the lane products are
+  // at bit 11 of the root, because the whole 23 x 21 product does not fit one
+  // cycle. The two copies of value and twiddle are kept apart, so that every
+  // operand bit feeds one multiplier.
+  logic signed [ZHighW-1:0]       z_high_6 [4];
+  logic signed [ ZLowW-1:0]       z_low_6  [4];
+  logic signed [ZSumW-1:0]        z_sum_re;
+  logic signed [ZSumW-1:0]        z_sum_im;
   z_t                             z_re;
   z_t                             z_im;
 
-  // The two copies of value and twiddle are kept apart, so that every operand
-  // bit feeds one multiplier.
   always_ff @(posedge clk) begin
-    z_product_6[0] <= value_5.re * twiddle_5.re;
-    z_product_6[1] <= value_5.im * twiddle_5.im;
-    z_product_6[2] <= value_cross_5.re * twiddle_cross_5.im;
-    z_product_6[3] <= value_cross_5.im * twiddle_cross_5.re;
+    z_high_6[0] <= value_5.re * twiddle_5.re.high;
+    z_high_6[1] <= value_5.im * twiddle_5.im.high;
+    z_high_6[2] <= value_cross_5.re * twiddle_cross_5.im.high;
+    z_high_6[3] <= value_cross_5.im * twiddle_cross_5.re.high;
+    z_low_6[0] <= value_5.re * $signed({1'b0, twiddle_5.re.low});
+    z_low_6[1] <= value_5.im * $signed({1'b0, twiddle_5.im.low});
+    z_low_6[2] <= value_cross_5.re * $signed({1'b0, twiddle_cross_5.im.low});
+    z_low_6[3] <= value_cross_5.im * $signed({1'b0, twiddle_cross_5.re.low});
   end
 
-  assign z_re = KtIdftZW'((z_product_6[0] - z_product_6[1]
-      + (ZProductW'(1) <<< (KtIdftTwFrac - 1))) >>> KtIdftTwFrac);
-  assign z_im = KtIdftZW'((z_product_6[2] + z_product_6[3]
-      + (ZProductW'(1) <<< (KtIdftTwFrac - 1))) >>> KtIdftTwFrac);
+  assign z_sum_re = ((ZSumW'(z_high_6[0]) - ZSumW'(z_high_6[1])) <<< TwLowW)
+      + (ZSumW'(z_low_6[0]) - ZSumW'(z_low_6[1])) + (ZSumW'(1) <<< (KtIdftTwFrac - 1));
+  assign z_sum_im = ((ZSumW'(z_high_6[2]) + ZSumW'(z_high_6[3])) <<< TwLowW)
+      + (ZSumW'(z_low_6[2]) + ZSumW'(z_low_6[3])) + (ZSumW'(1) <<< (KtIdftTwFrac - 1));
+
+  always_ff @(posedge clk) begin
+    z_re <= KtIdftZW'(z_sum_re >>> KtIdftTwFrac);
+    z_im <= KtIdftZW'(z_sum_im >>> KtIdftTwFrac);
+  end
 
   // BUTTERFLY LANES
   // Lane q multiplies input p by the root of exponent q p mod r, kept by adding q per input.
@@ -419,87 +451,97 @@ module kt_idft_stage
     logic [KtIdftRadixW-1:0]        lane_exp;
     logic [KtIdftRadixW-1:0]        exp_next;
     logic [KtIdftRadixW:0]          exp_sum;
-    logic signed [PartialHighW-1:0] lane_high_8[4];
-    logic signed [ PartialLowW-1:0] lane_low_8 [4];
+    logic signed [PartialHighW-1:0] lane_high_9[4];
+    logic signed [ PartialLowW-1:0] lane_low_9 [4];
     acc_t                           sum_re;
     acc_t                           sum_im;
 
     assign exp_sum = {1'b0, lane_exp} + (KtIdftRadixW + 1)'(q);
-    assign exp_next = side[6].first ? '0
-        : (exp_sum >= {1'b0, side[6].radix}) ? KtIdftRadixW'(exp_sum - {1'b0, side[6].radix})
+    assign exp_next = side[7].first ? '0
+        : (exp_sum >= {1'b0, side[7].radix}) ? KtIdftRadixW'(exp_sum - {1'b0, side[7].radix})
         : KtIdftRadixW'(exp_sum);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         lane_exp <= '0;
-      end else if (valid[6]) begin
+      end else if (valid[7]) begin
         lane_exp <= exp_next;
       end
     end
 
-    // Each product is split at bit 11 of the root and the partial products are
-    // summed in the next adder stage, because the whole product had no slack
-    // in one cycle. Every lane keeps its own copy of z, and the products of
+    // Each product is split at bit 11 of the root, because the whole product
+    // had no slack in one cycle. The partial products are summed over the next
+    // two steps, in pairs and then across the split, because one four-operand
+    // sum of 46 bits had no slack either. Every lane keeps its own copy of z, and the products of
     // z_re and of z_im read separate copies of the root, so that no operand
     // register is shared between lanes and every root bit feeds one product.
     // The copies are marked keep, because synthesis otherwise joins equal
     // registers into one of high fanout.
     kt_idft_tw_t root;
     root_split_t root_split;
-    (* keep *) z_t lane_z_re_7;
-    (* keep *) z_t lane_z_im_7;
-    (* keep *) root_split_t root_by_re_7;  // root read by the products of z_re
-    (* keep *) root_split_t root_by_im_7;  // root read by the products of z_im
+    (* keep *) z_t lane_z_re_8;
+    (* keep *) z_t lane_z_im_8;
+    (* keep *) root_split_t root_by_re_8;  // root read by the products of z_re
+    (* keep *) root_split_t root_by_im_8;  // root read by the products of z_im
 
-    assign root = (q < side[6].radix) ? kt_idft_root(side[6].radix, exp_next) : '0;
+    assign root = (q < side[7].radix) ? kt_idft_root(side[7].radix, exp_next) : '0;
     assign root_split = '{re: split_root(root.re), im: split_root(root.im)};
 
     always_ff @(posedge clk) begin
-      lane_z_re_7 <= z_re;
-      lane_z_im_7 <= z_im;
-      root_by_re_7 <= root_split;
-      root_by_im_7 <= root_split;
+      lane_z_re_8 <= z_re;
+      lane_z_im_8 <= z_im;
+      root_by_re_8 <= root_split;
+      root_by_im_8 <= root_split;
     end
 
     always_ff @(posedge clk) begin
-      lane_high_8[0] <= lane_z_re_7 * root_by_re_7.re.high;
-      lane_high_8[1] <= lane_z_im_7 * root_by_im_7.im.high;
-      lane_high_8[2] <= lane_z_re_7 * root_by_re_7.im.high;
-      lane_high_8[3] <= lane_z_im_7 * root_by_im_7.re.high;
-      lane_low_8[0] <= lane_z_re_7 * root_by_re_7.re.low;
-      lane_low_8[1] <= lane_z_im_7 * root_by_im_7.im.low;
-      lane_low_8[2] <= lane_z_re_7 * root_by_re_7.im.low;
-      lane_low_8[3] <= lane_z_im_7 * root_by_im_7.re.low;
+      lane_high_9[0] <= lane_z_re_8 * root_by_re_8.re.high;
+      lane_high_9[1] <= lane_z_im_8 * root_by_im_8.im.high;
+      lane_high_9[2] <= lane_z_re_8 * root_by_re_8.im.high;
+      lane_high_9[3] <= lane_z_im_8 * root_by_im_8.re.high;
+      lane_low_9[0] <= lane_z_re_8 * root_by_re_8.re.low;
+      lane_low_9[1] <= lane_z_im_8 * root_by_im_8.im.low;
+      lane_low_9[2] <= lane_z_re_8 * root_by_re_8.im.low;
+      lane_low_9[3] <= lane_z_im_8 * root_by_im_8.re.low;
     end
 
-    acc_t term_re_9;
-    acc_t term_im_9;
+    logic signed [PartialHighW:0] pair_high_re_10;
+    logic signed [PartialHighW:0] pair_high_im_10;
+    logic signed [ PartialLowW:0] pair_low_re_10;
+    logic signed [ PartialLowW:0] pair_low_im_10;
+    acc_t                         term_re_11;
+    acc_t                         term_im_11;
 
     always_ff @(posedge clk) begin
-      term_re_9 <= ((acc_t'(lane_high_8[0]) - acc_t'(lane_high_8[1])) <<< RootLowW)
-          + (acc_t'(lane_low_8[0]) - acc_t'(lane_low_8[1]));
-      term_im_9 <= ((acc_t'(lane_high_8[2]) + acc_t'(lane_high_8[3])) <<< RootLowW)
-          + (acc_t'(lane_low_8[2]) + acc_t'(lane_low_8[3]));
+      pair_high_re_10 <= (PartialHighW + 1)'(lane_high_9[0]) - (PartialHighW + 1)'(lane_high_9[1]);
+      pair_high_im_10 <= (PartialHighW + 1)'(lane_high_9[2]) + (PartialHighW + 1)'(lane_high_9[3]);
+      pair_low_re_10 <= (PartialLowW + 1)'(lane_low_9[0]) - (PartialLowW + 1)'(lane_low_9[1]);
+      pair_low_im_10 <= (PartialLowW + 1)'(lane_low_9[2]) + (PartialLowW + 1)'(lane_low_9[3]);
+    end
+
+    always_ff @(posedge clk) begin
+      term_re_11 <= (acc_t'(pair_high_re_10) <<< RootLowW) + acc_t'(pair_low_re_10);
+      term_im_11 <= (acc_t'(pair_high_im_10) <<< RootLowW) + acc_t'(pair_low_im_10);
     end
 
     // The accumulator is cleared by reset and by the input that closes a
     // butterfly, so the next first input adds to zero. A select on the flag
     // here sat in front of the 40-bit carry chain behind a net of 800 loads.
-    assign sum_re = acc_re[q] + term_re_9;
-    assign sum_im = acc_im[q] + term_im_9;
+    assign sum_re = acc_re[q] + term_re_11;
+    assign sum_im = acc_im[q] + term_im_11;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         acc_re[q] <= '0;
         acc_im[q] <= '0;
-      end else if (valid[9]) begin
-        acc_re[q] <= side[9].close ? '0 : sum_re;
-        acc_im[q] <= side[9].close ? '0 : sum_im;
+      end else if (valid[11]) begin
+        acc_re[q] <= side[11].close ? '0 : sum_re;
+        acc_im[q] <= side[11].close ? '0 : sum_im;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (valid[9] && side[9].close) begin
+      if (valid[11] && side[11].close) begin
         hold_re[q] <= sum_re;
         hold_im[q] <= sum_im;
       end
@@ -550,7 +592,7 @@ module kt_idft_stage
   logic [CreditW-1:0]             fifo_count;
   logic                           fifo_ready;
 
-  assign load = valid[9] && side[9].close;
+  assign load = valid[11] && side[11].close;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -562,7 +604,7 @@ module kt_idft_stage
       round_valid <= emit_left != '0;
       emit_valid <= round_valid;
       if (load) begin
-        emit_left <= side[9].radix;
+        emit_left <= side[11].radix;
         emit_q <= '0;
       end else if (emit_left != '0) begin
         emit_left <= emit_left - 1'b1;
@@ -593,17 +635,17 @@ module kt_idft_stage
       end
     end
     if (load) begin
-      hold_growth <= side[9].growth;
-      fine_shift_re <= 6'(KtIdftTwFrac) + 6'(side[9].growth);
-      fine_shift_im <= 6'(KtIdftTwFrac) + 6'(side[9].growth);
-      coarse_shift_re <= 6'(KtIdftTwFrac + KtIdftCoarseShift) + 6'(side[9].growth);
-      coarse_shift_im <= 6'(KtIdftTwFrac + KtIdftCoarseShift) + 6'(side[9].growth);
-      hold_stride <= side[9].out_stride;
-      hold_index <= side[9].index;
-      hold_exponent <= side[9].exponent;
-      hold_tag <= side[9].tag;
-      hold_frame_last <= side[9].frame_last;
-      emit_addr <= side[9].out_base;
+      hold_growth <= side[11].growth;
+      fine_shift_re <= 6'(KtIdftTwFrac) + 6'(side[11].growth);
+      fine_shift_im <= 6'(KtIdftTwFrac) + 6'(side[11].growth);
+      coarse_shift_re <= 6'(KtIdftTwFrac + KtIdftCoarseShift) + 6'(side[11].growth);
+      coarse_shift_im <= 6'(KtIdftTwFrac + KtIdftCoarseShift) + 6'(side[11].growth);
+      hold_stride <= side[11].out_stride;
+      hold_index <= side[11].index;
+      hold_exponent <= side[11].exponent;
+      hold_tag <= side[11].tag;
+      hold_frame_last <= side[11].frame_last;
+      emit_addr <= side[11].out_base;
     end else if (emit_left != '0) begin
       emit_addr <= emit_addr + hold_stride;
     end
