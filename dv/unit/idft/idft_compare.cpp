@@ -109,16 +109,33 @@ int compare_frame(int number, const frame_t &frame, const int32_t *other, const 
 
 // OWN CASES
 // Inputs that concentrate the transform in one output, where a padding stage meets a full frame
-// and where the output saturates. The file has the groups the testbench needs for its reset test.
+// and where the output saturates, and inputs that gather their energy into the partial sums of
+// one stage. The file has the groups the testbench needs for its reset test.
 std::vector<int32_t> concentrated(const std::string &kind, int points, std::mt19937_64 &rng) {
   std::vector<int32_t> in(2 * points);
   const int bin = int(rng() % uint64_t(points));
   const double phase = 2 * M_PI * double(rng() % 4096) / 4096;
+  std::normal_distribution<double> noise(0.0, 4.0);
+
+  // gathered: a full-scale tone on the L_s inputs of one butterfly group of stage s
+  int stride = 1;
+  if (kind.rfind("gather", 0) == 0) {
+    int32_t radix[KT_MODEL_IDFT_STAGES];
+    kt_model_idft_radices(points / 12, radix);
+    int span = 1;
+    for (int s = 0; s < kind.back() - '0'; s++) span *= radix[s];
+    stride = points / span;
+  }
+
   for (int k = 0; k < points; k++) {
     double angle = phase - 2 * M_PI * double(int64_t(bin) * k % points) / points;
     for (int c = 0; c < 2; c++) {
       double wave = c ? std::sin(angle) : std::cos(angle);
       if (kind == "spike") in[2 * k + c] = int32_t(std::lround(30000 / std::sqrt(double(points)) * wave));
+      else if (kind.rfind("gather", 0) == 0)
+        in[2 * k + c] = k % stride != bin % stride
+                            ? int32_t(std::lround(noise(rng)))
+                            : int32_t(std::lround(std::min(32767.0, std::max(-32767.0, 32767.0 * std::sqrt(2.0) * wave))));
       else if (kind == "tone") in[2 * k + c] = wave >= 0 ? 32767 : -32767;
       else in[2 * k + c] = c ? -32767 : 32767;
     }
@@ -137,17 +154,20 @@ bool generate(const std::string &dir, uint64_t seed) {
     std::string name;
     std::vector<std::pair<int, std::string>> frames;
   };
-  std::vector<group_t> groups(5);
+  std::vector<group_t> groups(6);
   groups[0].name = "spike";
   groups[1].name = "saturate";
   groups[2] = {"single", {{270, "spike"}}};
   groups[3] = {"steady", {{270, "tone"}, {270, "spike"}, {270, "full"}, {270, "spike"}}};
   groups[4] = {"change", {{270, "tone"}, {1, "spike"}, {256, "tone"}, {75, "tone"}, {2, "full"}, {243, "spike"},
                           {5, "tone"}, {250, "spike"}}};
-  for (int rb : counts) {
+  groups[5] = {"gather", {{256, "gather3"}, {225, "gather3"}}};
+  for (size_t index = 0; index < counts.size(); index++) {
+    const int rb = counts[index];
     groups[0].frames.push_back({rb, "spike"});
     groups[1].frames.push_back({rb, "tone"});
     groups[1].frames.push_back({rb, "full"});
+    groups[5].frames.push_back({rb, "gather" + std::to_string(1 + index % 3)});
   }
 
   std::ofstream file(dir + "/cases.txt");

@@ -11,7 +11,8 @@ UNIT_TESTS += idft
 # Inputs and bit-true expected outputs are drawn at test time by the Python model, which the C++
 # model must match before the design runs. The outputs are then held against numpy.fft and against
 # the C++ model. The second build maps the frame buffers to the RAM macro models. The last run uses
-# inputs from the C++ model that concentrate each transform in one output or saturate it.
+# inputs from the C++ model that concentrate each transform in one output, saturate it or gather
+# their energy into the partial sums of one stage.
 test-idft:
 	python3 $(IDFT_UNIT_DIR)/idft_cases.py generate $(BUILD_DIR)/idft_cases --seed $(SEED)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $(IDFT_COMPARE) $(IDFT_UNIT_DIR)/idft_compare.cpp $(MODEL_SOURCES)
