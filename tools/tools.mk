@@ -69,7 +69,7 @@ rm -f $(1).run.json; gatesyn --run-record $(1).run.json --top $(2) $(addprefix -
   status=$$?; grep -E '^(ERROR|Warning|Note: \[FLOW-04)' $(1).log; $(RECORD_CHECK) $(1).run.json $$status
 endef
 
-.PHONY: elab synth pnr eqcheck
+.PHONY: elab synth synth-paths pnr eqcheck
 
 # ELABORATION CHECK
 elab: $(addprefix elab-,$(ELAB_BUILDS))
@@ -96,6 +96,19 @@ synth:
 	@grep -q '^Note: \[FLOW-040\]' $(BUILD_DIR)/synth/$(TOP).log || { echo "no FLOW-040 result line"; exit 1; }
 	@sed -n 's/^Note: \[FLOW-040\] /estimate         /p' $(BUILD_DIR)/synth/$(TOP).log >> $(BUILD_DIR)/synth/summary.txt
 	@cat $(BUILD_DIR)/synth/summary.txt
+
+# PATHS FROM REGISTERS AND MACROS
+# A unit synthesized alone takes its inputs as chip ports, so its worst slack
+# is often that of a port. This times the netlist of the last synth run from
+# its registers and from its RAM macros only.
+synth-paths:
+	@test -f $(BUILD_DIR)/synth/$(TOP).v || { echo "no netlist of $(TOP) in $(BUILD_DIR)/synth"; exit 1; }
+	@rm -f $(BUILD_DIR)/synth/paths.run.json
+	@gatesyn --run-record $(BUILD_DIR)/synth/paths.run.json $(TOOLS_DIR)/synth_paths.tcl \
+	  $(TOP) $(BUILD_DIR)/synth/$(TOP).v $(SDC) $(SYNTH_LIBS) > $(BUILD_DIR)/synth/paths.rpt 2>&1; \
+	  $(RECORD_CHECK) $(BUILD_DIR)/synth/paths.run.json $$?
+	@grep -q '^Endpoint' $(BUILD_DIR)/synth/paths.rpt || { echo "no timed path in $(BUILD_DIR)/synth/paths.rpt"; exit 1; }
+	@grep -E '^(Endpoint|Startpoint)' $(BUILD_DIR)/synth/paths.rpt
 
 # LAYOUT
 # The flow's own make is started with an empty MAKEFLAGS, so that the
