@@ -338,15 +338,15 @@ The source must keep ``rb_count`` and ``tag`` stable over a transform, use only 
 The unit is a chain of an input register, four stages and an output buffer:
 
 - The input register numbers the points and looks up the length-table index of N_RB.
-- Each stage writes arriving points into one bank of a ping-pong pair (3,240 words of 39 bits each) at the address that travels with the point. Once a bank holds a whole transform, the stage reads it in butterfly order, applies the block-floating-point shift and the twiddle, and runs a serial r-point DFT. Each lane keeps the sum for one output, and the r results then leave one per cycle with their address in the next buffer. A stage has as many lanes as its largest radix, ten in the first three stages and six in the last.
-- The twiddle comes from a phase accumulator, a coarse quarter-wave table and a fine table, and one complex product. The real part of every fine factor is 2^17 less at most 2 and its imaginary part is below 2^10, so that product takes a shift, a small subtraction and two 19 x 11 multipliers. ``rtl/idft/gen_idft_tables.py`` checks both limits when it writes the table.
+- Each stage writes arriving points into one bank of a ping-pong pair (3,240 words of 43 bits each) at the address that travels with the point. Once a bank holds a whole transform, the stage reads it in butterfly order, applies the block-floating-point shift and the twiddle, and runs a serial r-point DFT. Each lane keeps the sum for one output, and the r results then leave one per cycle with their address in the next buffer. A stage has as many lanes as its largest radix, ten in the first three stages and six in the last.
+- The twiddle comes from a phase accumulator, a coarse quarter-wave table and a fine table, and one complex product. The real part of every fine factor is 2^19 less at most 10 and its imaginary part is below 2^12, so that product takes a shift, two 21 x 5 products and two 21 x 13 multipliers. ``rtl/idft/gen_idft_tables.py`` checks both limits when it writes the table.
 - The output buffer reads each transform in natural order and applies the normalization, rounding and saturation.
 
-Points travel between stages with 21-bit I and Q. A buffer word holds 19-bit I and Q and one bit for the scale, which keeps each bank in two RAM macros of 2,048 x 39 bits. The stage rounds each butterfly result at both scales of ``doc/arithmetic.rst`` in one pipeline step and keeps the fine one in the next step when both of its parts fit 19 bits. The bank wrapper ``kt_idft_banks`` packs a value whose I or Q does not fit 19 bits as I and Q shifted down by 2 with the bit set, and unpacks it on the read side, so the packing itself loses nothing. The checkers assert that every value written to a bank fits 19 bits or is a multiple of 4.
+Points travel between stages with 23-bit I and Q. A buffer word holds 21-bit I and Q and one bit for the scale. At 43 bits the word no longer fits the 2,048 x 39 macro, and the RAM wrapper tiles each bank in the least area with 26 macros of 128 x 64 bits (four of 2,048 x 39 would take 20% more). The stage rounds each butterfly result at both scales of ``doc/arithmetic.rst`` in one pipeline step and keeps the fine one in the next step when both of its parts fit 21 bits. The bank wrapper ``kt_idft_banks`` packs a value whose I or Q does not fit 21 bits as I and Q shifted down by 2 with the bit set, and unpacks it on the read side, so the packing itself loses nothing. The checkers assert that every value written to a bank fits 21 bits or is a multiple of 4.
 
 Every read reserves an entry in the stage's output FIFO (32 entries, and 8 in the output buffer), so backpressure never drops a point. The output buffer registers the bank output before the normalization products, because the row select of the RAM tiling, the word unpacking and the bank select together left no time for the multiplier. A bank is read in the cycle after its last write and written again in the cycle after its last read. Transforms of one length therefore stream at one point per cycle without gaps.
 
-Each root component of a lane is split into high 2^11 + low, with the low part signed in [-2^10, 2^10), and the two partial products are summed in the next pipeline step. To keep fanout low, each lane keeps its own copy of the twiddled input, and the products of its real and imaginary parts read separate copies of the root, so every root bit feeds one product. The twiddle product likewise reads two copies of the point and of the twiddle, and the normalization products of the output buffer read two copies of the bank select and of the norm. These copies carry the ``keep`` attribute, because synthesis merges equal registers otherwise. A lane accumulator is cleared by the input that closes a butterfly and by reset, so the first input of the next butterfly needs no select in front of the adder, and the checker asserts that every butterfly starts from zero.
+Each root component of a lane is split into high 2^11 + low, with the low part signed in [-2^10, 2^10), and the two partial products are summed in the next pipeline step. The twiddle product is split in the same way at bit 11 of the twiddle, with the low part unsigned, and its partial products are summed and rounded in a step of their own. To keep fanout low, each lane keeps its own copy of the twiddled input, and the products of its real and imaginary parts read separate copies of the root, so every root bit feeds one product. The twiddle product likewise reads two copies of the point and of the twiddle, and the normalization products of the output buffer read two copies of the bank select and of the norm. These copies carry the ``keep`` attribute, because synthesis merges equal registers otherwise. A lane accumulator is cleared by the input that closes a butterfly and by reset, so the first input of the next butterfly needs no select in front of the adder, and the checker asserts that every butterfly starts from zero.
 
 A length change costs stalls only when the next transform is shorter. The shorter transform then waits at each stage until the longer one has been read out of the bank it needs. When a stage's radix drops between two transforms, its reader also waits up to r_old - r_new cycles before it starts the new transform, so that the serial butterfly does not overwrite results that have not left yet.
 
@@ -362,18 +362,18 @@ A length change costs stalls only when the next transform is shorter. The shorte
      - one point per cycle
      - ``make test-idft``
    * - Latency from first input to first output, 3,240 points
-     - 16,287 cycles
+     - 16,295 cycles
      -
      - ``make test-idft``
    * - Stall cycles of seven length changes (3,240 to 12 and back, among others)
-     - 9,622 in all
-     - each change at most the pipeline fill (16,287)
+     - 9,624 in all
+     - each change at most the pipeline fill (16,295)
      - ``make test-idft``
    * - Outputs against the bit-true model, 97 transforms (53 lengths, random mix, stalls, reset)
      - no mismatch
      - bit-exact
      - ``make test-idft``
-   * - Outputs against the C++ model, the 97 transforms above and 173 concentrated or saturating transforms
+   * - Outputs against the C++ model, the 97 transforms above and 228 concentrated, saturating or gathered transforms
      - no mismatch
      - bit-exact
      - ``make test-idft``
@@ -382,39 +382,55 @@ A length change costs stalls only when the next transform is shorter. The shorte
      - the bound in ``doc/arithmetic.rst``
      - ``make test-idft``
 
-Synthesis of the unit on its own at the slow ASAP7 corner (``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``) puts the buffers in RAM macros and gives the figures below. The netlist is timed with ideal clocks and wires and without the buffers that layout adds. Hold is not timed at this step, and layout has not been run.
+Synthesis at the slow ASAP7 corner puts the buffers in RAM macros. The netlist is timed with ideal clocks and wires and without the buffers that layout adds. Hold is not timed at this step, and layout has not been run.
+
+The whole unit (``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``) has not been synthesized with 23-bit values. With 21-bit values it met the clock with +27.4 ps in 255,717 cells. We synthesized each stage and the output buffer on their own instead. A unit synthesized alone sees its inputs as chip ports, with a budget of 625 ps and one unbuffered net behind each, so the paths from its inputs to the bank writes and to the headroom are not meaningful there and are left out below. Every path in the table starts at a register or at a RAM macro of the unit.
 
 .. list-table::
    :header-rows: 1
 
-   * - Quantity
-     - Result
-     - Target
+   * - Unit
+     - Worst setup slack from a register
+     - Worst setup slack from a RAM read
+     - Synthesis estimate
+     - Cells
      - Make target
-   * - Worst setup slack before placement
-     - +27.4 ps, from a twiddle register through the twiddle product
-     - 0 ps or more at 3,125 ps
-     - ``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``
-   * - Total negative slack before placement
-     - 0 ps
-     - 0 ps
-     - ``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``
-   * - Synthesis estimate with wires, clock tree and port buffers
-     - clock met with 9 ps to spare
-     -
-     - ``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``
-   * - Cells, registers and area
-     - 255,717 cells, 39,259 registers, 103,391 um2
-     -
-     - ``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``
-   * - Synthesized netlist against the RTL, from a two-cycle reset, RAM macros compared at their pins
-     - not decided: the check spent its budget after 41 minutes (inconclusive)
-     - equivalent
-     - equivalence target of ``tools/tools.mk`` with ``EQ_UNIT=kt_idft EQ_F=rtl/idft/kt_idft_unit.f EQ_RESET='rst_n: 0'``
+   * - Stage 0
+     - +140.4 ps, lane accumulator
+     - +2,010 ps
+     - met, 100 ps to spare
+     - 80,337
+     - ``make synth TOP=kt_idft_stage RTL_F=rtl/idft/kt_idft_stage_unit.f PARAMS=STAGE=0``, then ``make synth-paths TOP=kt_idft_stage``
+   * - Stage 1
+     - +117.5 ps, lane accumulator into hold
+     - +2,047 ps
+     - met, 11 ps to spare
+     - 80,601
+     - ``make synth TOP=kt_idft_stage RTL_F=rtl/idft/kt_idft_stage_unit.f PARAMS=STAGE=1``, then ``make synth-paths TOP=kt_idft_stage``
+   * - Stage 2
+     - +185.7 ps, lane partial product
+     - +2,081 ps
+     - met, 50 ps to spare
+     - 80,667
+     - ``make synth TOP=kt_idft_stage RTL_F=rtl/idft/kt_idft_stage_unit.f PARAMS=STAGE=2``, then ``make synth-paths TOP=kt_idft_stage``
+   * - Stage 3
+     - +102.6 ps, lane partial product
+     - +1,957 ps
+     - met, 83 ps to spare
+     - 57,122
+     - ``make synth TOP=kt_idft_stage RTL_F=rtl/idft/kt_idft_stage_unit.f PARAMS=STAGE=3``, then ``make synth-paths TOP=kt_idft_stage``
+   * - Output buffer
+     - +58.9 ps, normalization product
+     - +2,408 ps
+     - met, 296 ps to spare
+     - 5,554
+     - ``make synth TOP=kt_idft_out RTL_F=rtl/idft/kt_idft_out_unit.f``, then ``make synth-paths TOP=kt_idft_out``
+
+The two slack columns come from ``synth-paths``, because the worst slack in the summary of a unit alone is that of its input ports. The synthesis estimate is the one of ``synth`` and includes those ports. The equivalence check of the netlist against the RTL has not been run with 23-bit values. With 21-bit values it ended inconclusive after 41 minutes (``EQ_UNIT=kt_idft EQ_F=rtl/idft/kt_idft_unit.f EQ_RESET='rst_n: 0'`` on the equivalence target of ``tools/tools.mk``).
 
 The test draws its inputs and bit-true expected outputs with ``dv/unit/idft/idft_cases.py`` into the build folder at test time. The bit-true model ``dv/unit/idft/idft_model.py`` is written from ``doc/arithmetic.rst``. Each of the 53 lengths runs once with Gaussian, noisy 16QAM, full-scale random, constant, impulse or zero input, followed by random lengths with 30% of the input and output cycles stalled.
 
-The IDFT of the C++ model in ``dv/model`` is written separately from the same text. Through ``dv/unit/idft/idft_compare.cpp`` the test requires it to match the Python model on every drawn transform and the design on every output of both builds. The same program writes cases of its own, with expected outputs from the C++ model, in which every length gathers into one output, once below saturation (a single point at 30,000) and twice far above it (full-scale corners in phase, and a full-scale constant). A third simulation runs them.
+The IDFT of the C++ model in ``dv/model`` is written separately from the same text. Through ``dv/unit/idft/idft_compare.cpp`` the test requires it to match the Python model on every drawn transform and the design on every output of both builds. The same program writes cases of its own, with expected outputs from the C++ model, in which every length gathers into one output, once below saturation (a single point at 30,000) and twice far above it (full-scale corners in phase, and a full-scale constant). Every length also takes one input that gathers its energy into the partial sums of stage 1, 2 or 3 (a full-scale tone on one butterfly group, low noise elsewhere), and M = 3,072 and 2,700 take one more at stage 3. A third simulation runs them.
 
 Transform pass
 ~~~~~~~~~~~~~~
