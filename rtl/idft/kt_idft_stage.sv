@@ -371,8 +371,10 @@ module kt_idft_stage
       - TwProductW'(tw_small_4[0]) - TwProductW'(tw_cross_4[0])) >>> KtIdftTwFrac);
   assign twiddle_4.im = KtIdftTwW'(((TwProductW'(coarse_4.im) <<< KtIdftTwFrac) + TwRound
       - TwProductW'(tw_small_4[1]) + TwProductW'(tw_cross_4[1])) >>> KtIdftTwFrac);
-  assign twiddle_split_4.re = '{high: twiddle_4.re[KtIdftTwW-1:TwLowW], low: twiddle_4.re[TwLowW-1:0]};
-  assign twiddle_split_4.im = '{high: twiddle_4.im[KtIdftTwW-1:TwLowW], low: twiddle_4.im[TwLowW-1:0]};
+  assign twiddle_split_4.re = '{high: twiddle_4.re[KtIdftTwW-1:TwLowW],
+                                low: twiddle_4.re[TwLowW-1:0]};
+  assign twiddle_split_4.im = '{high: twiddle_4.im[KtIdftTwW-1:TwLowW],
+                                low: twiddle_4.im[TwLowW-1:0]};
 
   // DATA ALIGNMENT
   kt_idft_cplx_t                  value_2;
@@ -472,11 +474,11 @@ module kt_idft_stage
     // Each product is split at bit 11 of the root, because the whole product
     // had no slack in one cycle. The partial products are summed over the next
     // two steps, in pairs and then across the split, because one four-operand
-    // sum of 46 bits had no slack either. Every lane keeps its own copy of z, and the products of
-    // z_re and of z_im read separate copies of the root, so that no operand
-    // register is shared between lanes and every root bit feeds one product.
-    // The copies are marked keep, because synthesis otherwise joins equal
-    // registers into one of high fanout.
+    // sum of 46 bits had no slack either. Every lane keeps its own copy of z,
+    // and the products of z_re and of z_im read separate copies of the root,
+    // so that no operand register is shared between lanes and every root bit
+    // feeds one product. The copies are marked keep, because synthesis
+    // otherwise joins equal registers into one of high fanout.
     kt_idft_tw_t root;
     root_split_t root_split;
     (* keep *) z_t lane_z_re_8;
