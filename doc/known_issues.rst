@@ -26,8 +26,6 @@ Failing tests
 
   The group's 12 subcarriers leave in order at 24 cycles each once their inverses are known, so the last one cannot leave before 139 + 12 x 24 = 427 cycles even with no step latency and every promoted inverse ready in advance. The 1% of the test leaves 123 cycles on top of the 299 of exact mode, which is 422. The scheduler's own handshakes in this chain take at most about 25 cycles, so no change inside the scheduler meets the test. Meeting it needs a shorter Cholesky latency for the base, a faster step engine, or Cholesky inverses computed ahead of the step result. On the full carrier full promotion costs 0.4% (``make perf``: 122,053 cycles against 121,525 in exact mode).
 
-- Test ``model_idft_gathered`` fails: IDFT inputs that gather their energy into the partial sums of one stage (a full-scale tone on the inputs of one butterfly group, low values elsewhere) exceed the RMS limit of the IDFT error bound, 1.28 of it at M = 3,072 and 1.008 at M = 2,700, in 3 of 1,911 checks (``make test-model_idft_gathered``, bit-true model). Block floating point rounds every value of a stage at the scale of its largest partial sum, which such inputs drive to sqrt(2M) sigma. On copies of the model with only the widths changed, stage values of 23 bits and roots and twiddles in Q1.19 bring it to 0.45.
-
 Missing features
 ----------------
 
@@ -277,24 +275,25 @@ Weaknesses
 - ``top_errlog_pop`` sees a dropped entry only as a missing ``irq``, so it accepts a drop whenever the pop came after the job's status response. A block that dropped an entry arriving in those few cycles would also pass. The entry of a rejected descriptor comes 5 cycles after its status response in most trials and 7 in some, so the test measures the edge on every trial and repeats trials until a pop meets an entry.
 - ``top_irq_race`` finds the edge that sets ``DONE`` from the first cycle in which ``irq`` is high, because the specification has ``irq`` follow ``IRQ_STATUS``. A registered ``irq`` would shift the test's W1C write by one edge.
 - ``top_rlast`` turns off the RLAST assertion of the read-port checkers for its whole run, because the memory model breaks RLAST on purpose. The count of planted faults that reached the port is checked instead.
-- The IDFT keeps a ping-pong pair of 3,240 x 39-bit banks in each of its four stages and in its output buffer, 1.26 Mbit in all against the 210 kbit of the architecture, because every stage reads a whole transform in its own order. A smaller unit would run the stages one after another, in place, on one frame buffer while the other buffer drains the previous transform and fills with the next one. Nothing of this is built. It would take:
+- The IDFT keeps a ping-pong pair of 3,240 x 43-bit banks in each of its four stages and in its output buffer, 1.39 Mbit in all against the 210 kbit of the architecture, because every stage reads a whole transform in its own order. A smaller unit would run the stages one after another, in place, on one frame buffer while the other buffer drains the previous transform and fills with the next one. Nothing of this is built. It would take:
 
-  - Two buffers of 3,240 x 39 bits, 253 kbit. The architecture's 210 kbit assumes 16-bit I and Q, which the 39-bit buffer words of ``doc/arithmetic.rst`` do not allow.
+  - Two buffers of 3,240 x 43 bits, 279 kbit. The architecture's 210 kbit assumes 16-bit I and Q, which the 43-bit buffer words of ``doc/arithmetic.rst`` do not allow.
   - Four points per cycle in each pass, because the up to four passes of a transform must end within the 3,240 cycles of one fill. Each buffer then needs banks that serve four reads and four writes per cycle, for example eight single-port banks with an address map free of conflicts for every radix from 2 to 10, and the engine needs four serial butterflies and four twiddle generators (about today's multipliers).
   - A fill that writes each input point at the address that the drain has just read. The drain reads in output order, so the buffer order is permuted anew for every transform, and a change of length must restart that chain of permutations without a gap. A third buffer (379 kbit in all) avoids the chain, because fill and drain then use separate buffers.
   - Block-floating-point headroom gathered per pass instead of per stage buffer, and checkers rewritten for one shared engine.
-- The IDFT has 178 multipliers, the largest of 21 x 19 bits, 48 in each of the first three stages and 32 in the last. A stage has as many butterfly lanes as its largest radix (10, 10, 10 and 6), and a transform whose radix at that stage is smaller leaves the other lanes idle.
-- The IDFT is in ``kt_mud.f`` inside the transform pass, and ``make elab`` passes with it. The full-design ``make synth`` includes it (below). ``make lint`` also lints it on its own (``lint-idft``). Synthesized alone (``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``), its netlist before placement meets the 3,125 ps clock with 27.4 ps worst slack, and the synthesis estimate with wires, clock tree and buffers meets it with 9 ps. The layout below (``kt_idft_flat``) was made on the RTL before the 21-bit values. The equivalence check of its synthesized netlist starts from reset, lets the RTL power up in any state and compares the RAM macros at their pins only. On the current RTL, with 21-bit values and two-scale buffer words, the check ended inconclusive when its budget ran out after 41 minutes, so the IDFT netlist is not shown equivalent.
+- The IDFT has 178 multiplier groups, 48 in each of the first three stages and 32 in the last, and its largest partial products are 24 x 11 bits (low part of a lane product) and 23 x 12 bits (low part of the twiddle product). A stage has as many butterfly lanes as its largest radix (10, 10, 10 and 6), and a transform whose radix at that stage is smaller leaves the other lanes idle.
+- A 43-bit IDFT bank is tiled with 26 macros of 128 x 64 bits, the least area that the macro set offers, so the IDFT holds 260 RAM macros and a 26-to-1 read select per bank. A 43-bit macro of 2,048 or 4,096 words would take two or one per bank.
+- The IDFT is in ``kt_mud.f`` inside the transform pass, and ``make elab`` passes with it. ``make lint`` also lints it on its own (``lint-idft``). With 23-bit values it has not been synthesized as a whole. Each stage and the output buffer synthesized alone meet 3,125 ps by the synthesis estimate (11 to 296 ps to spare), and their netlists meet it from every register and RAM macro with +58.9 ps or more (``make synth`` and ``make synth-paths`` on each, listed in ``doc/design.rst``). The paths between stages are not timed with 23-bit values. Its layout (``kt_idft_flat``, below) and the equivalence check were made on the RTL before the 23-bit values. The equivalence check of the 21-bit RTL ended inconclusive when its budget ran out after 41 minutes, so no IDFT netlist is shown equivalent.
 - The IDFT's timing rests on register copies that carry the ``keep`` attribute. A flow that ignores the attribute merges the copies into registers of high fanout, and the unit then misses the clock again. The copies cost about 3,100 registers and 2% of the unit's area.
-- The IDFT's slack is small against the spread of synthesis results, because the synthesis tool trades spare time for area across the whole unit. Widening the butterfly hold registers alone moved the worst slack of a path in the output buffer, which that change does not touch, from 143.0 to 96.5 ps (``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``). Since the values between stages grew to 21 bits, the estimate leaves 9 ps, and the worst netlist slack of the last stage moved between -36.5 and +96.1 ps with changes of the lane product split alone.
+- The IDFT's slack is small against the spread of synthesis results, because the synthesis tool trades spare time for area across the whole unit. With 21-bit values, widening the butterfly hold registers alone moved the worst slack of a path in the output buffer, which that change does not touch, from 143.0 to 96.5 ps, and the worst netlist slack of the last stage moved between -36.5 and +96.1 ps with changes of the lane product split alone. With 23-bit values the twiddle product is split at twiddle bit 11 and summed in a step of its own, and the lane sums take two steps, so each stage is two cycles longer (fill latency 16,295 cycles, still one point per cycle).
 - Synthesis of the IDFT reports six nets that drive many register inputs, the largest 370 of them, and leaves their buffers to layout.
 - The IDFT relies on its source for a supported N_RB, a stable length over the transform and ``last`` on the M-th point. Only the checker's assertions catch a broken contract, and the unit does not recover from one. The transform pass keeps the contract also when a job is aborted, by finishing the row in progress with whatever its buffer holds.
 - The transform pass ``kt_dfts_pass`` synthesized alone with its IDFT (``make synth TOP=kt_dfts_pass RTL_F=rtl/idft/kt_dfts_unit.f``) meets 3,125 ps by the synthesis estimate with wires, clock tree and buffers, with 83 ps to spare, but its netlist before placement misses it by 286.9 ps (total negative slack 4,629 ps). The worst paths are in the scratch reader ``kt_dfts_read``, whose RTL the IDFT changes leave alone, and start at a select register that drives 29 loads through one small inverter. A run before those changes met the clock with 153.9 ps. The IDFT inside it has -21.4 ps and the gain unit +226.3 ps. Hold has not been timed and the unit has not been laid out.
 - The transform pass costs one idle cycle per row, so a job with N = 1 streams 0.87 points per cycle into the IDFT (``make test-dfts_pass``). Rows are not aligned to the 128-byte beat, and a beat that holds the end of one row and the start of the next is read twice.
 - The transform pass keeps one set of sums and one erase map, and relies on the scheduler hold to keep every other job off the SME link until its pass is done. The checker asserts this (``a_collector_alone``), and the pass would restart its sums for a new job that broke it.
 - The unit test of the transform pass drives every symbol-0 beat of the allocation but only one in 16 of the other beats, which carry nothing but erase flags. It checks the IDFT outputs only as far as they reach the beats unchanged, because ``make test-idft`` holds the IDFT itself.
-- The IDFT error bound is held against ``numpy.fft`` on 96 transforms of one seed (``make test-idft``), against a direct double-precision transform on seven kinds of input at every length (``make test-model_selftest``) and on 424 saturating transforms (``make test-model_idft_saturation``). The IDFT has no formal proof.
-- The IDFT error bound holds for frames whose energy is spread, and fails for inputs that gather it into the partial sums of one stage (``model_idft_gathered``, above). Saturating tones reach 0.29 of the RMS limit and 0.86 of the peak limit (``make test-model_idft_saturation``), because their peak term is the twiddle error times a peak of up to sqrt(2M) 32,767. The IDFT RTL is not run on gathered inputs, only the bit-true model is.
+- The IDFT error bound is held against ``numpy.fft`` on 97 transforms of one seed, among them inputs that gather their energy into one stage (``make test-idft``, 0.53 of the RMS limit and 0.18 of the peak limit), against a direct double-precision transform on seven kinds of input at every length (``make test-model_selftest``), on 424 saturating transforms (``make test-model_idft_saturation``) and on 636 gathered transforms (``make test-model_idft_gathered``). The IDFT has no formal proof.
+- With 23-bit values and Q1.19 roots and twiddles, full-scale corners reach 0.08 of the RMS limit and 0.25 of the peak limit (``make test-model_idft_saturation``), and inputs that gather their energy into one stage reach 0.45 and 0.29 (``make test-model_idft_gathered``). The bound is still not derived for every input: the estimate for twiddle errors that line up under a saturated peak is about 20 LSB against the peak limit of 22 LSB. A twiddle is held to 3.5 LSB of Q1.19 (2^-17), because the 20-bit table index alone leaves up to 1.6 LSB at that scale.
 - With the precoder export on both jobs, ``make perf`` measures 120,284 cycles per slot against 119,969 without it, but its two jobs draw channels of their own (860 steps promoted against 1,101), so the two figures do not compare like for like. On the same channels, a four-state run of the slot before the final merge took 119,796 cycles with the export and 119,854 without it. While the packer wrote the 33 lines of each block at 64 antennas and 8 layers as bursts of at most four lines, the slot took 128,018 cycles, because those bursts with the LLR runs exceeded the write port's burst rate (16 IDs, write responses 200 cycles after the last beat). The packer now writes bursts of up to 16 lines, and the channel tap's buffer peaks at 192 of its 256 beats without holding the link.
 - The channel tap buffers 256 beats of 1,044 bits (about 267 kbit in a two-port RAM, not counted in the architecture's RAM table). It keeps all 16 layers of a beat, so at 8 layers half of every word is zero.
 - The taps decide on the link's beat in the cycle it is offered (context lookup by tag, the test for subcarrier 12 r + 6 and the abort bit), and the ready of the ingress and scheduler links now passes through them. These paths have not been synthesized or timed.
