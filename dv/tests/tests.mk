@@ -79,7 +79,8 @@ test-top_llr_order: $(TOP_TB_DEP)
 	$(call run_cases,llr_order)
 
 # Not in TOP_TESTS because it is long: full-carrier jobs with the memory slowed down, the adaptive
-# slot of target 1 back to back, and the exact and 16-layer design figures.
+# slot of target 1 back to back, two fully promoted slots against exact mode, and the exact and
+# 16-layer design figures.
 perf: $(TOP_TB)
 	$(TOP_TB) $(VERILATOR_RUN) +seed=$(SEED) +test=perf
 
