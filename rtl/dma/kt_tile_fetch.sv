@@ -31,6 +31,7 @@ module kt_tile_fetch
   logic                  outputs_free;
   logic   [         6:0] start_antennas;
   logic   [   KtRbW-1:0] start_rbs;
+  logic                  start_split;
 
   // JOB PARAMETERS
   logic   [  KtTagW-1:0] job_tag;
@@ -40,6 +41,7 @@ module kt_tile_fetch
   logic   [        31:0] chn_stride;
   logic   [        31:0] smp_stride;
   logic   [   StepW-1:0] tile_step;
+  logic                  split;  // 64 antennas above 8 layers, tiles announced in two halves
 
   // TILE POSITION
   logic   [   KtRbW-1:0] tiles_left;
@@ -48,6 +50,8 @@ module kt_tile_fetch
   logic   [ KtAddrW-1:0] smp_tile_addr;
   logic                  tile_valid;
   logic                  tile_last;
+  logic                  tile_upper;
+  logic                  tile_end;
 
   // ROW STREAMS
   logic   [ChnRowsW-1:0] chn_left;
@@ -80,13 +84,16 @@ module kt_tile_fetch
   assign start = job.valid && job.ready && !job.no_data && !ctx.abort[job.tag];
   assign start_antennas = ctx.ctx[job.tag].antennas;
   assign start_rbs = ctx.ctx[job.tag].rb_count;
+  assign start_split = (start_antennas == 7'd64) && (ctx.ctx[job.tag].layers > 5'd8);
   assign stopping = (state != StIdle) && ctx.abort[job_tag];
 
   always_ff @(posedge clk) begin
     if (start) begin
       job_tag <= job.tag;
       layers <= ctx.ctx[job.tag].layers;
-      chn_beats <= KtBeatsW'(start_antennas >> 1) + KtBeatsW'(start_antennas >> 2);
+      split <= start_split;
+      chn_beats <= start_split ? KtBeatsW'(6'd24) :
+          KtBeatsW'(start_antennas >> 1) + KtBeatsW'(start_antennas >> 2);
       smp_beats <= KtBeatsW'(start_antennas >> 2) + KtBeatsW'(start_antennas >> 3);
       chn_stride <= ctx.ctx[job.tag].chn_stride;
       smp_stride <= ctx.ctx[job.tag].smp_stride;
@@ -96,13 +103,15 @@ module kt_tile_fetch
 
   // SEQUENCE
   // An aborted job stops issuing at once, but a request already on a link stays valid until it
-  // is accepted, and the job ends only when no link holds one.
+  // is accepted, and the job ends only when no link holds one. A split tile is announced and
+  // read in two halves of six subcarriers, the samples all with the first.
   assign chn_free = !chn_valid || chn_rd.req_ready;
   assign smp_free = !smp_valid || smp_rd.req_ready;
   assign tile_taken = tile_valid && tile.ready;
   assign outputs_free = chn_free && smp_free && (!tile_valid || tile.ready);
   assign tile_done = (state == StReads) && (chn_left == '0) && (smp_left == '0) && chn_free &&
       smp_free;
+  assign tile_end = tile_done && (!split || tile_upper);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -125,7 +134,7 @@ module kt_tile_fetch
         end
         StReads: begin
           if (tile_done) begin
-            state <= tile_last ? StIdle : StAnnounce;
+            state <= (tile_end && tile_last) ? StIdle : StAnnounce;
           end
         end
         default: state <= StIdle;
@@ -137,10 +146,20 @@ module kt_tile_fetch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tile_valid <= 1'b0;
-    end else if (start || (tile_done && !tile_last && !stopping)) begin
+    end else if (start || (tile_done && !(tile_end && tile_last) && !stopping)) begin
       tile_valid <= 1'b1;
     end else if (tile.ready) begin
       tile_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tile_upper <= 1'b0;
+    end else if (start || tile_end) begin
+      tile_upper <= 1'b0;
+    end else if (tile_done) begin
+      tile_upper <= 1'b1;
     end
   end
 
@@ -151,11 +170,11 @@ module kt_tile_fetch
       tile_last <= start_rbs == KtRbW'(1'b1);
       chn_tile_addr <= ctx.ctx[job.tag].chn_addr;
       smp_tile_addr <= ctx.ctx[job.tag].smp_addr;
-    end else if (tile_done) begin
+    end else if (tile_end) begin
       tiles_left <= tiles_left - 1'b1;
       tile_index <= tile_index + 1'b1;
       tile_last  <= tiles_left == KtRbW'(2'd2);
-    end else if ((state == StAnnounce) && tile_taken) begin
+    end else if ((state == StAnnounce) && tile_taken && (!split || tile_upper)) begin
       chn_tile_addr <= chn_tile_addr + KtAddrW'(tile_step);
       smp_tile_addr <= smp_tile_addr + KtAddrW'(tile_step);
     end
@@ -165,6 +184,7 @@ module kt_tile_fetch
   assign tile.tag   = job_tag;
   assign tile.tile  = tile_index;
   assign tile.last  = tile_last;
+  assign tile.upper = tile_upper;
 
   // ROW STREAMS
   assign chn_load   = (state == StReads) && !stopping && (chn_left != '0) && chn_free;
@@ -176,7 +196,7 @@ module kt_tile_fetch
       smp_left <= '0;
     end else if ((state == StAnnounce) && tile_taken && !stopping) begin
       chn_left <= layers;
-      smp_left <= RowW'(KtSymbols);
+      smp_left <= tile_upper ? '0 : RowW'(KtSymbols);
     end else begin
       if (chn_load) begin
         chn_left <= chn_left - 1'b1;
@@ -190,7 +210,7 @@ module kt_tile_fetch
   always_ff @(posedge clk) begin
     if ((state == StAnnounce) && tile_taken) begin
       chn_row  <= '0;
-      chn_addr <= chn_tile_addr;
+      chn_addr <= chn_tile_addr + (tile_upper ? KtAddrW'(tile_step >> 1) : '0);
       smp_row  <= '0;
       smp_addr <= smp_tile_addr;
     end else begin
@@ -243,7 +263,7 @@ module kt_tile_fetch
           dst: KT_DST_CHAN,
           tile: tile_index,
           row: chn_req_row,
-          beat: '0
+          beat: tile_upper ? 6'(chn_beats) : '0
       };
   assign smp_rd.req_valid = smp_valid;
   assign smp_rd.req_addr = smp_req_addr;

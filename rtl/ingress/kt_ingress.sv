@@ -18,12 +18,14 @@ module kt_ingress
 
   // TILE SLOTS
   // Slot s owns sample bank s. Slots and channel banks are both taken and
-  // returned in tile order, so each is a ring.
+  // returned in tile order, so each is a ring. A two-bank tile is announced
+  // twice, and the second announcement takes the bank after the first.
   ing_tile_t [IngSlots-1:0] slots;
   ing_stats_t [IngSlots-1:0][KtScPerRb-1:0] stats;
-  logic [IngSlots-1:0][9:0] chan_count;
+  logic [IngSlots-1:0][1:0][IngBankCountW-1:0] chan_count;  // per bank of the tile
   logic [IngSlots-1:0][8:0] smp_count;
   logic [IngSlots-1:0] complete;
+  logic [IngSlots-1:0] lower_complete;
   logic [1:0] slot_head;
   logic [1:0] slot_tail;
   logic [1:0] slot_used;
@@ -36,14 +38,19 @@ module kt_ingress
   logic [1:0] tile_size;
   logic tile_two_banks;
   logic tile_accept;
+  logic slot_take;
+  logic upper_take;
   ing_tile_t tile_record;
 
+  // The second half of an aborted tile reserves nothing, because its record may already be dropped.
   assign tile_layers = ctx.ctx[tile.tag].layers;
   assign tile_size = ing_size(ctx.ctx[tile.tag].antennas[6:5]);
   assign tile_two_banks = (tile_size == 2'd2) && (tile_layers > 5'd8);
-  assign tile.ready = (slot_used != 2'(IngSlots)) &&
-      (3'(chan_used) + (tile_two_banks ? 3'd2 : 3'd1) <= 3'(IngBanks));
+  assign tile.ready = tile.upper ? (ctx.abort[tile.tag] || chan_used != 2'(IngBanks)) :
+      (slot_used != 2'(IngSlots)) && (chan_used != 2'(IngBanks));
   assign tile_accept = tile.valid && tile.ready;
+  assign slot_take = tile_accept && !tile.upper;
+  assign upper_take = tile_accept && tile.upper && !ctx.abort[tile.tag];
 
   always_comb begin
     logic [1:0] offset;
@@ -63,14 +70,20 @@ module kt_ingress
       tile_record.chan_bank = ing_next_bank(ing_next_bank(chan_head));
     end
     tile_record.half_layers   = 4'((tile_layers + 5'd1) >> 1);
-    tile_record.chan_expected = (10'({tile_layers, 3'd0}) + 10'({tile_layers, 2'd0})) << tile_size;
+    tile_record.chan_expected = IngBankCountW'(
+        (10'({tile_layers, 3'd0}) + 10'({tile_layers, 2'd0})) << tile_size >> tile_two_banks);
     tile_record.smp_expected  = 9'(9'd72 << tile_size);
   end
 
   // RELEASE BY THE STREAM
+  // A dropped two-bank tile returns the banks it still holds, which may be none.
   logic free_first_bank;
   logic free_tile;
-  logic free_two_banks;
+  logic free_lower_bank;
+  logic [1:0] free_tile_banks;
+
+  assign free_tile_banks = slots[slot_head].two_banks ?
+      2'(free_lower_bank) + 2'(slots[slot_head].upper) : 2'd1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -83,17 +96,20 @@ module kt_ingress
     end else begin
       logic [1:0] chan_taken;
       logic [1:0] chan_freed;
-      chan_taken = tile_accept ? (tile_two_banks ? 2'd2 : 2'd1) : 2'd0;
-      chan_freed = 2'(free_first_bank) + (free_tile ? (free_two_banks ? 2'd2 : 2'd1) : 2'd0);
-      if (tile_accept) begin
+      chan_taken = 2'(slot_take || upper_take);
+      chan_freed = 2'(free_first_bank) + (free_tile ? free_tile_banks : 2'd0);
+      if (slot_take) begin
         slots[slot_tail] <= tile_record;
         slot_tail <= ing_next_bank(slot_tail);
+      end
+      if (upper_take) begin
+        slots[ing_previous_bank(slot_tail)].upper <= 1'b1;
       end
       if (free_tile) begin
         slots[slot_head].valid <= 1'b0;
         slot_head <= ing_next_bank(slot_head);
       end
-      slot_used <= slot_used + 2'(tile_accept) - 2'(free_tile);
+      slot_used <= slot_used + 2'(slot_take) - 2'(free_tile);
       chan_used <= chan_used + chan_taken - chan_freed;
       case (chan_freed)
         2'd1: chan_head <= ing_next_bank(chan_head);
@@ -138,6 +154,7 @@ module kt_ingress
   logic chan0_error;
   logic [5:0] chan0_half_beat;
   logic chan0_upper;
+  logic chan0_room;
 
   always_comb begin
     chan0_slot = '0;
@@ -151,18 +168,20 @@ module kt_ingress
   end
 
   assign chan0_tile = slots[chan0_slot];
+  assign chan0_upper = chan0_tile.two_banks && (chan0_route.beat >= 6'd24);
+  assign chan0_room = (!chan0_upper || chan0_tile.upper) &&
+      (chan_count[chan0_slot][chan0_upper] != chan0_tile.chan_expected);
   assign chan0_inside = (5'(chan0_route.row) < chan0_tile.layers) &&
-      (chan0_route.beat < 6'(6'd12 << chan0_tile.size)) &&
-      (chan_count[chan0_slot] != chan0_tile.chan_expected);
+      (chan0_route.beat < 6'(6'd12 << chan0_tile.size)) && chan0_room;
   assign chan0_aborted = ctx.abort[chan0_route.tag];
   assign chan0_write = chan0_valid && !chan0_aborted && (|chan0_match) && chan0_inside;
   assign chan0_error = chan0_valid && !chan0_aborted && !((|chan0_match) && chan0_inside);
-  assign chan0_upper = chan0_tile.two_banks && (chan0_route.beat >= 6'd24);
   assign chan0_half_beat = chan0_upper ? chan0_route.beat - 6'd24 : chan0_route.beat;
 
   logic chan1_valid;
   logic [1:0] chan1_slot;
   logic [KtTagW-1:0] chan1_tag;
+  logic chan1_upper;
   logic [1:0] chan1_bank;
   logic chan1_parity;
   logic [IngChanAddrW-1:0] chan1_addr;
@@ -181,6 +200,7 @@ module kt_ingress
   always_ff @(posedge clk) begin
     chan1_slot <= chan0_slot;
     chan1_tag <= chan0_route.tag;
+    chan1_upper <= chan0_upper;
     chan1_bank <= chan0_upper ? ing_next_bank(chan0_tile.chan_bank) : chan0_tile.chan_bank;
     chan1_parity <= chan0_route.row[0];
     chan1_addr <= IngChanAddrW'(IngChanAddrW'(chan0_half_beat) * IngChanAddrW'(chan0_tile.half_layers)) +
@@ -214,6 +234,7 @@ module kt_ingress
   logic chan2_valid;
   logic [1:0] chan2_slot;
   logic [KtTagW-1:0] chan2_tag;
+  logic chan2_upper;
   logic [3:0] chan2_sc;
   logic [KtLayerW-1:0] chan2_layer;
   logic [IngMagW-1:0] chan2_mag;
@@ -231,6 +252,7 @@ module kt_ingress
   always_ff @(posedge clk) begin
     chan2_slot <= chan1_slot;
     chan2_tag <= chan1_tag;
+    chan2_upper <= chan1_upper;
     chan2_sc <= chan1_sc;
     chan2_layer <= chan1_layer;
     chan2_mag <= chan1_mag;
@@ -382,12 +404,12 @@ module kt_ingress
       smp_count  <= '0;
     end else begin
       for (int slot = 0; slot < IngSlots; slot++) begin
-        if (tile_accept && slot_tail == 2'(slot)) begin
+        if (slot_take && slot_tail == 2'(slot)) begin
           chan_count[slot] <= '0;
           smp_count[slot]  <= '0;
         end else begin
           if (chan2_keep && chan2_slot == 2'(slot)) begin
-            chan_count[slot] <= chan_count[slot] + 10'd1;
+            chan_count[slot][chan2_upper] <= chan_count[slot][chan2_upper] + IngBankCountW'(1);
           end
           if (smp2_keep && smp2_slot == 2'(slot)) begin
             smp_count[slot] <= smp_count[slot] + 9'd1;
@@ -400,7 +422,7 @@ module kt_ingress
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < IngSlots; slot++) begin
       for (int index = 0; index < KtScPerRb; index++) begin
-        if (tile_accept && slot_tail == 2'(slot)) begin
+        if (slot_take && slot_tail == 2'(slot)) begin
           stats[slot][index] <= '0;
         end else begin
           if (chan2_keep && chan2_slot == 2'(slot) && chan2_sc == 4'(index)) begin
@@ -426,10 +448,13 @@ module kt_ingress
     end
   end
 
+  // The first half of a two-bank tile can leave before the second has landed.
   always_comb begin
     for (int slot = 0; slot < IngSlots; slot++) begin
-      complete[slot] = slots[slot].valid && chan_count[slot] == slots[slot].chan_expected &&
+      lower_complete[slot] = slots[slot].valid && chan_count[slot][0] == slots[slot].chan_expected &&
           smp_count[slot] == slots[slot].smp_expected;
+      complete[slot] = lower_complete[slot] &&
+          (!slots[slot].two_banks || chan_count[slot][1] == slots[slot].chan_expected);
     end
   end
 
@@ -484,6 +509,7 @@ module kt_ingress
       .head           (slots[slot_head]),
       .head_slot      (slot_head),
       .head_complete  (complete[slot_head]),
+      .head_lower_complete(lower_complete[slot_head]),
       .head_stats     (stats[slot_head]),
       .chan_read_en   (chan_read_en),
       .chan_read_addr (chan_read_addr),
@@ -493,7 +519,7 @@ module kt_ingress
       .smp_read_data  (smp_read_data),
       .free_first_bank(free_first_bank),
       .free_tile      (free_tile),
-      .free_two_banks (free_two_banks),
+      .free_lower_bank(free_lower_bank),
       .sc             (sc),
       .busy_tag       (stream_busy)
   );

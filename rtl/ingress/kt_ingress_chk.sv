@@ -10,13 +10,16 @@ module kt_ingress_chk
     input logic [KtTags-1:0] ctx_abort,
 
     // SPACE
-    input ing_tile_t [IngSlots-1:0]      slots,
-    input logic      [IngSlots-1:0][9:0] chan_count,
-    input logic      [IngSlots-1:0][8:0] smp_count,
-    input logic      [         1:0]      slot_used,
-    input logic      [         1:0]      chan_used,
-    input logic      [         1:0]      slot_tail,
-    input logic                          tile_accept,
+    input ing_tile_t [IngSlots-1:0]                          slots,
+    input logic      [IngSlots-1:0][1:0][IngBankCountW-1:0] chan_count,
+    input logic      [IngSlots-1:0][8:0]                     smp_count,
+    input logic      [         1:0]                          slot_used,
+    input logic      [         1:0]                          chan_used,
+    input logic      [         1:0]                          slot_tail,
+    input logic                                              tile_accept,
+    input logic                                              upper_take,
+    input logic      [  KtTagW-1:0]                          tile_tag,
+    input logic      [   KtRbW-1:0]                          tile_index,
 
     // LANDING
     input logic chan_write,
@@ -59,13 +62,24 @@ module kt_ingress_chk
   // Every held tile owns one sample bank and one or two channel banks.
   logic [IngSlots-1:0] held;
   logic [IngSlots-1:0] held_two;
+  // only the identity and bank fields of the newest record are checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  ing_tile_t newest;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int slot = 0; slot < IngSlots; slot++) begin
       held[slot] = slots[slot].valid;
-      held_two[slot] = slots[slot].valid && slots[slot].two_banks;
+      held_two[slot] = slots[slot].valid && slots[slot].two_banks && slots[slot].upper;
     end
   end
+
+  assign newest = slots[ing_previous_bank(slot_tail)];
+
+  // The second half is announced right after the first, for the same tile.
+  a_upper_follows_lower :
+  assert property (upper_take |-> newest.valid && newest.two_banks && !newest.upper &&
+                   newest.tag == tile_tag && newest.tile == tile_index);
 
   a_slot_count :
   assert property (32'(slot_used) == $countones(held));
@@ -81,7 +95,8 @@ module kt_ingress_chk
 
   for (genvar slot = 0; slot < IngSlots; slot++) begin : g_slot
     a_chan_count_bound :
-    assert property (slots[slot].valid |-> chan_count[slot] <= slots[slot].chan_expected);
+    assert property (slots[slot].valid |-> chan_count[slot][0] <= slots[slot].chan_expected &&
+                     chan_count[slot][1] <= (slots[slot].upper ? slots[slot].chan_expected : '0));
 
     a_smp_count_bound :
     assert property (slots[slot].valid |-> smp_count[slot] <= slots[slot].smp_expected);
@@ -185,6 +200,9 @@ module kt_ingress_chk
 
   c_two_bank_tile :
   cover property (tile_accept && slots[slot_tail].two_banks);
+
+  c_upper_half :
+  cover property (upper_take);
 
   c_stream_stall :
   cover property (sc_valid && !sc_ready);

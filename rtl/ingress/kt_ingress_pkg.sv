@@ -15,6 +15,7 @@ package kt_ingress_pkg;
   localparam int IngChanLanes = KtChnDataW / 32;  // antennas per channel beat
   localparam int IngSmpLanes = KtSmpDataW / 32;  // antennas per sample beat
   localparam int IngMagW = 15;  // OR of fold() over 16-bit values
+  localparam int IngBankCountW = 9;  // channel beats landed in one bank, at most 384
 
   // per-subcarrier statistics, built as beats land
   typedef struct packed {
@@ -33,9 +34,10 @@ package kt_ingress_pkg;
     logic [4:0]        layers;
     logic [1:0]        size;           // antennas: 0 for 16, 1 for 32, 2 for 64
     logic              two_banks;      // channel tile spans two banks, six subcarriers each
+    logic              upper;          // second bank of a two-bank tile reserved
     logic [1:0]        chan_bank;      // first channel bank
     logic [3:0]        half_layers;    // ceil(U / 2), rows per parity
-    logic [9:0]        chan_expected;
+    logic [IngBankCountW-1:0] chan_expected;  // channel beats per bank
     logic [8:0]        smp_expected;
   } ing_tile_t;
 
@@ -49,6 +51,10 @@ package kt_ingress_pkg;
 
   function automatic logic [1:0] ing_next_bank(input logic [1:0] bank);
     return (bank == 2'd2) ? 2'd0 : bank + 2'd1;
+  endfunction
+
+  function automatic logic [1:0] ing_previous_bank(input logic [1:0] bank);
+    return (bank == 2'd0) ? 2'd2 : bank - 2'd1;
   endfunction
 
   // block-floating-point exponent 15 - nbits(m), or 0 for m = 0

@@ -15,6 +15,7 @@ module kt_ingress_stream
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [          1:0] head_slot,
     input logic                       head_complete,
+    input logic                       head_lower_complete,  // first bank of a two-bank tile
     input ing_stats_t [KtScPerRb-1:0] head_stats,
 
     // TILE BUFFER READS
@@ -28,7 +29,7 @@ module kt_ingress_stream
     // SPACE RETURNED
     output logic free_first_bank,
     output logic free_tile,
-    output logic free_two_banks,
+    output logic free_lower_bank,
 
     kt_sc_if.src sc,
 
@@ -60,7 +61,7 @@ module kt_ingress_stream
     logic                    block_done;   // last read of the block
     logic                    free_first;
     logic                    free_tile;
-    logic                    free_two;
+    logic                    free_lower;
   } read_t;
 
   // READ SEQUENCE
@@ -75,6 +76,7 @@ module kt_ingress_stream
   logic [3:0] step_last;
   logic boundary;
   logic drop;
+  logic block_landed;
   logic begin_block;
   read_t request;
   read_t request_next;
@@ -83,7 +85,8 @@ module kt_ingress_stream
   assign step_last = ({head.half_layers, 1'b0} > 5'd6) ? 4'({head.half_layers, 1'b0} - 5'd1) : 4'd5;
   assign boundary = (head.size != 2'd2) || !block[0];
   assign drop = !running && !release_wait && head.valid && boundary && ctx.abort[head.tag];
-  assign begin_block = !running && !release_wait && head.valid && !drop && head_complete &&
+  assign block_landed = (head.two_banks && block < 5'd12) ? head_lower_complete : head_complete;
+  assign begin_block = !running && !release_wait && head.valid && !drop && block_landed &&
       buffer_state[write_buffer] == BUFFER_FREE;
 
   always_comb begin
@@ -97,7 +100,7 @@ module kt_ingress_stream
     layer_pair = '0;
     request_next = '0;
     request_next.buffer = write_buffer;
-    request_next.free_two = head.two_banks && !first_freed;
+    request_next.free_lower = head.two_banks && !first_freed;
     if (drop) begin
       request_next.valid = 1'b1;
       request_next.free_tile = 1'b1;
@@ -208,7 +211,7 @@ module kt_ingress_stream
 
   assign free_first_bank = landing.valid && landing.free_first;
   assign free_tile = landing.valid && landing.free_tile;
-  assign free_two_banks = landing.free_two;
+  assign free_lower_bank = landing.free_lower;
 
   always_ff @(posedge clk) begin
     if (landing.valid && landing.chan_en) begin

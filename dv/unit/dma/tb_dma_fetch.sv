@@ -14,6 +14,7 @@ module tb_dma_fetch;
     int tag;
     int tile;
     bit last;
+    bit upper;
   } tile_t;
 
   logic clk;
@@ -125,6 +126,7 @@ module tb_dma_fetch;
   int tile_run = 0;  // channel tile grants in a row while a descriptor read waits
   int max_tile_run = 0;
   int open_tile[KtTags];  // announced tile whose reads may follow, -1 for none
+  bit open_upper[KtTags];  // its second half announced
   longint unsigned abort_cycle = 64'hFFFF_FFFF;
   int late_chn = 0;  // tag 2 reads accepted after the abort
   int late_smp = 0;
@@ -135,8 +137,9 @@ module tb_dma_fetch;
     end else begin
       if (tile_link.valid && tile_link.ready) begin
         tiles.push_back('{tag: int'(tile_link.tag), tile: int'(tile_link.tile),
-                        last: tile_link.last});
+                        last: tile_link.last, upper: tile_link.upper});
         open_tile[tile_link.tag] = int'(tile_link.tile);
+        open_upper[tile_link.tag] = tile_link.upper;
       end
       if (chn_link.req_valid && chn_link.req_ready) begin
         if (chn_link.req_route.dst == KT_DST_DESC) begin
@@ -147,6 +150,9 @@ module tb_dma_fetch;
             $fatal(
                 1, "[tb] channel read for tile %0d before its announcement", chn_link.req_route.tile
             );
+          if ((chn_link.req_route.beat != 0) != open_upper[chn_link.req_route.tag])
+            $fatal(1, "[tb] channel read from beat %0d of tile %0d outside the announced half",
+                   chn_link.req_route.beat, chn_link.req_route.tile);
           chn_reads.push_back('{addr: chn_link.req_addr, beats: int'(chn_link.req_beats),
                               route: chn_link.req_route});
           if (desc_link.req_valid) tile_run++;
@@ -154,9 +160,10 @@ module tb_dma_fetch;
         end
       end
       if (smp_link.req_valid && smp_link.req_ready) begin
-        if (open_tile[smp_link.req_route.tag] != int'(smp_link.req_route.tile))
+        if (open_tile[smp_link.req_route.tag] != int'(smp_link.req_route.tile) ||
+            open_upper[smp_link.req_route.tag])
           $fatal(
-              1, "[tb] sample read for tile %0d before its announcement", smp_link.req_route.tile
+              1, "[tb] sample read for tile %0d outside the first announcement", smp_link.req_route.tile
           );
         smp_reads.push_back('{addr: smp_link.req_addr, beats: int'(smp_link.req_beats),
                             route: smp_link.req_route});
@@ -182,7 +189,7 @@ module tb_dma_fetch;
   assert property (@(posedge clk) disable iff (!rst_n)
     tile_link.valid && !tile_link.ready |=> tile_link.valid &&
       $stable(
-      {tile_link.tag, tile_link.tile, tile_link.last}
+      {tile_link.tag, tile_link.tile, tile_link.last, tile_link.upper}
   ))
   else $fatal(1, "[tb] tile announcement changed before it was accepted");
 
@@ -209,40 +216,61 @@ module tb_dma_fetch;
   else $fatal(1, "[tb] sample read offered while its tag is not busy");
 
   // EXPECTED SEQUENCE
+  // A tile of 64 antennas above 8 layers is announced and read in two halves of 24 beats per
+  // channel row, the sample rows with the first half.
+  function automatic void check_announcement(input int tag, input int r, input bit upper);
+    kt_ctx_t c = ctx[tag];
+    tile_t announced = tiles.pop_front();
+    if (announced.tag != tag || announced.tile != r || announced.last != (r == int'(c.rb_count) - 1) ||
+        announced.upper != upper)
+      $fatal(
+          1,
+          "[tb] tile announcement tag %0d tile %0d last %0d upper %0d, expected tag %0d tile %0d upper %0d",
+          announced.tag,
+          announced.tile,
+          announced.last,
+          announced.upper,
+          tag,
+          r,
+          upper
+      );
+  endfunction
+
+  function automatic void check_channel_reads(input int tag, input int r, input int first_beat,
+                                              input int beats);
+    kt_ctx_t c = ctx[tag];
+    int b = int'(c.antennas);
+    for (int l = 0; l < int'(c.layers); l++) begin
+      read_t read = chn_reads.pop_front();
+      addr_t want = c.chn_addr + addr_t'(l) * addr_t'(c.chn_stride) + addr_t'(48 * b * r) +
+          addr_t'(64 * first_beat);
+      if (read.addr != want || read.beats != beats || read.route.tag != KtTagW'(tag) ||
+          read.route.dst != KT_DST_CHAN || int'(read.route.tile) != r || int'(read.route.row) != l ||
+          int'(read.route.beat) != first_beat)
+        $fatal(
+            1,
+            "[tb] channel read %h beats %0d tile %0d row %0d beat %0d, expected %h beats %0d tile %0d row %0d beat %0d",
+            read.addr,
+            read.beats,
+            read.route.tile,
+            read.route.row,
+            read.route.beat,
+            want,
+            beats,
+            r,
+            l,
+            first_beat
+        );
+    end
+  endfunction
+
   function automatic void check_job(input int tag, input int first_tile, input int tiles_seen);
     kt_ctx_t c = ctx[tag];
     int b = int'(c.antennas);
+    bit split = b == 64 && int'(c.layers) > 8;
     for (int r = first_tile; r < first_tile + tiles_seen; r++) begin
-      tile_t announced = tiles.pop_front();
-      if (announced.tag != tag || announced.tile != r || announced.last != (r == int'(c.rb_count) - 1))
-        $fatal(
-            1,
-            "[tb] tile announcement tag %0d tile %0d last %0d, expected tag %0d tile %0d",
-            announced.tag,
-            announced.tile,
-            announced.last,
-            tag,
-            r
-        );
-      for (int l = 0; l < int'(c.layers); l++) begin
-        read_t read = chn_reads.pop_front();
-        addr_t want = c.chn_addr + addr_t'(l) * addr_t'(c.chn_stride) + addr_t'(48 * b * r);
-        if (read.addr != want || read.beats != 3 * b / 4 || read.route.tag != KtTagW'(tag) ||
-            read.route.dst != KT_DST_CHAN || int'(read.route.tile) != r || int'(read.route.row) != l ||
-            read.route.beat != 0)
-          $fatal(
-              1,
-              "[tb] channel read %h beats %0d tile %0d row %0d, expected %h beats %0d tile %0d row %0d",
-              read.addr,
-              read.beats,
-              read.route.tile,
-              read.route.row,
-              want,
-              3 * b / 4,
-              r,
-              l
-          );
-      end
+      check_announcement(tag, r, 1'b0);
+      check_channel_reads(tag, r, 0, split ? 3 * b / 8 : 3 * b / 4);
       for (int t = 0; t < KtSymbols; t++) begin
         read_t read = smp_reads.pop_front();
         addr_t want = c.smp_addr + addr_t'(t) * addr_t'(c.smp_stride) + addr_t'(48 * b * r);
@@ -261,6 +289,10 @@ module tb_dma_fetch;
               r,
               t
           );
+      end
+      if (split) begin
+        check_announcement(tag, r, 1'b1);
+        check_channel_reads(tag, r, 3 * b / 8, 3 * b / 8);
       end
     end
   endfunction
@@ -295,7 +327,7 @@ module tb_dma_fetch;
     ctx[0] = job_ctx(64, 8, 5, 40'h10_0000_0000);
     ctx[1] = job_ctx(16, 1, 3, 40'h20_0000_0000);
     ctx[2] = job_ctx(32, 16, 4, 40'h30_0000_0000);
-    ctx[3] = job_ctx(64, 4, 1, 40'h40_0000_0000);
+    ctx[3] = job_ctx(64, 12, 3, 40'h40_0000_0000);
     u_clkrst.reset(16);
 
     // JOBS BACK TO BACK WITH DESCRIPTOR READS
@@ -306,7 +338,7 @@ module tb_dma_fetch;
     check_job(0, 0, 5);
     check_job(1, 0, 3);
     check_job(2, 0, 4);
-    check_job(3, 0, 1);
+    check_job(3, 0, 3);
     if (tiles.size() != 0 || chn_reads.size() != 0 || smp_reads.size() != 0)
       $fatal(
           1,
@@ -326,31 +358,32 @@ module tb_dma_fetch;
     ctx[2] = job_ctx(64, 16, 40, 40'h50_0000_0000);
     ctx[0] = job_ctx(32, 2, 2, 40'h60_0000_0000);
     job_q  = {2, 0};
-    while (tiles.size() < 3) @(posedge clk);
+    while (tiles.size() < 5) @(posedge clk);
     @(posedge clk);
     abort[2] <= 1'b1;
     abort_cycle = u_clkrst.cycle;
     while (busy[2]) @(posedge clk);
     begin
       automatic int cut = tiles.size();
-      automatic int next_tile = -1;
+      automatic int announced = 0;
       repeat (200) @(posedge clk);
-      foreach (tiles[i]) if (tiles[i].tag == 2) next_tile = i;
-      if (next_tile + 1 >= 40) $fatal(1, "[tb] aborted job announced all its tiles");
+      foreach (tiles[i]) if (tiles[i].tag == 2) announced++;
+      if (announced >= 80) $fatal(1, "[tb] aborted job announced all its tiles");
       if (late_chn > 1 || late_smp > 1)
         $fatal(
             1, "[tb] %0d channel and %0d sample reads issued after the abort", late_chn, late_smp
         );
-      // the reads of the last tile may be cut short, so only the tiles before it are checked in full
-      check_job(2, 0, next_tile);
-      void'(tiles.pop_front());
+      // The reads of the last half announced may be cut short, so only the tiles before it are
+      // checked in full.
+      check_job(2, 0, (announced - 1) / 2);
+      while (tiles.size() != 0 && tiles[0].tag == 2) void'(tiles.pop_front());
       while (chn_reads.size() != 0 && chn_reads[0].route.tag == 2) void'(chn_reads.pop_front());
       while (smp_reads.size() != 0 && smp_reads[0].route.tag == 2) void'(smp_reads.pop_front());
       wait_idle();
       check_job(0, 0, 2);
       $display(
-          "[tb] abort: tag 2 stopped after %0d of 40 tiles (%0d announced at the abort), next job complete",
-          next_tile + 1, cut);
+          "[tb] abort: tag 2 stopped after %0d of 80 half tiles (%0d announced at the abort), next job complete",
+          announced, cut);
     end
     abort[2] <= 1'b0;
 

@@ -1,4 +1,4 @@
-// Testbench of kt_ingress: tiles landing out of order and interleaved, bad beats, aborts.
+// Testbench of kt_ingress: tiles landing out of order and interleaved, in halves, bad beats, aborts.
 // Testbench code drives inputs with blocking assignments at the falling edge,
 // and its integer helpers use only their low bits.
 /* verilator lint_off BLKSEQ */
@@ -122,12 +122,16 @@ module tb_ingress;
     end
   endtask
 
-  // beats of a tile in random order, each kept with the given chance
-  task automatic queue_beats(input tile_t t, input int percent);
+  // beats of a tile in random order, each kept with the given chance. Part 1 is the first half
+  // of the channel beats with every sample beat, part 2 the second half of the channel beats.
+  task automatic queue_beats(input tile_t t, input int percent, input int part = 0);
     int per_sc_chan = t.antennas / 16;
     for (int l = 0; l < t.layers; l++) begin
       for (int beat = 0; beat < 12 * per_sc_chan; beat++) begin
         beat_t entry;
+        if ((part == 1 && beat >= 6 * per_sc_chan) || (part == 2 && beat < 6 * per_sc_chan)) begin
+          continue;
+        end
         entry.route.tag = KtTagW'(t.tag);
         entry.route.dst = KT_DST_CHAN;
         entry.route.tile = KtRbW'(t.tile);
@@ -144,7 +148,7 @@ module tb_ingress;
         end
       end
     end
-    for (int s = 0; s < 12; s++) begin
+    for (int s = 0; s < 12 && part != 2; s++) begin
       for (int beat = 0; beat < 12 * t.antennas / 32; beat++) begin
         beat_t entry;
         entry.route.tag  = KtTagW'(t.tag);
@@ -280,12 +284,13 @@ module tb_ingress;
 
 
 
-  task automatic announce(input int tag, input int index, input bit last);
+  task automatic announce(input int tag, input int index, input bit last, input bit upper = 1'b0);
     @(negedge clk);
     tile_link.valid = 1'b1;
     tile_link.tag   = KtTagW'(tag);
     tile_link.tile  = KtRbW'(index);
     tile_link.last  = last;
+    tile_link.upper = upper;
     #1;
     while (!tile_link.ready) begin
       @(negedge clk);
@@ -370,6 +375,7 @@ module tb_ingress;
     tile_link.tag = '0;
     tile_link.tile = '0;
     tile_link.last = 1'b0;
+    tile_link.upper = 1'b0;
     for (int tag = 0; tag < KtTags; tag++) begin
       errors_seen[tag] = 0;
     end
@@ -398,7 +404,9 @@ module tb_ingress;
     $display("ingress: phase 1 done, %0d subcarriers, bad beats reported once per tag",
              subcarriers_checked);
 
-    // PHASE 2: tiles of 64 antennas above 8 layers, two channel banks each
+    // PHASE 2: tiles of 64 antennas above 8 layers, announced in halves of one channel bank each.
+    // The first half must leave before the second half has landed, and a beat of the second half
+    // ahead of its announcement is reported.
     configure(2, 64, 16);
     configure(3, 64, 11);
     make_tile(tiles[0], 2, 0, 1'b0, 64, 16);
@@ -407,26 +415,47 @@ module tb_ingress;
     first_beat_cycle.delete();
     announce(2, 0, 1'b0);
     expect_tile(tiles[0]);
-    queue_beats(tiles[0], 100);
-    begin
-      int sent_before;
-      announce(2, 1, 1'b1);
-      sent_before = first_beat_cycle.size();
-      $display(
-          "ingress: second 16-layer tile accepted after %0d of 12 subcarriers of the first were sent",
-          sent_before);
-      if (sent_before < 6 || sent_before == 12) begin
-        $fatal(1, "ingress: second 16-layer tile accepted after %0d subcarriers, expected 6 to 11",
-               sent_before);
-      end
+    queue_beats(tiles[0], 100, 1);
+    while (first_beat_cycle.size() == 0 || chan_pool.size() != 0) begin
+      @(negedge clk);
+    end
+    send_bad_chan('{tag: 2'd2, dst: KT_DST_CHAN, tile: 9'd0, row: 4'd3, beat: 6'd30});
+    while (chan_pool.size() != 0) begin
+      @(negedge clk);
+    end
+    repeat (4) @(negedge clk);
+    announce(2, 0, 1'b0, 1'b1);
+    queue_beats(tiles[0], 100, 2);
+    announce(2, 1, 1'b1);
+    if (first_beat_cycle.size() >= 6) begin
+      $fatal(1, "ingress: first half of the next 16-layer tile waited for %0d subcarriers",
+             first_beat_cycle.size());
     end
     expect_tile(tiles[1]);
-    queue_beats(tiles[1], 100);
+    queue_beats(tiles[1], 100, 1);
+    begin
+      int sent_before;
+      announce(2, 1, 1'b1, 1'b1);
+      sent_before = first_beat_cycle.size();
+      $display("ingress: second half of the second 16-layer tile accepted after %0d of 12 subcarriers of the first were sent",
+               sent_before);
+      if (sent_before < 6 || sent_before == 12) begin
+        $fatal(1, "ingress: second half accepted after %0d subcarriers, expected 6 to 11", sent_before);
+      end
+    end
+    queue_beats(tiles[1], 100, 2);
     announce(3, 0, 1'b1);
     expect_tile(tiles[2]);
-    queue_beats(tiles[2], 100);
+    queue_beats(tiles[2], 100, 1);
+    announce(3, 0, 1'b1, 1'b1);
+    queue_beats(tiles[2], 100, 2);
     wait_drained();
-    $display("ingress: phase 2 done, %0d subcarriers", subcarriers_checked);
+    if (errors_seen[2] != 2 || errors_seen[3] != 0) begin
+      $fatal(1, "ingress: error events for tags 2 and 3 %0d %0d, expected 2 0", errors_seen[2],
+             errors_seen[3]);
+    end
+    $display("ingress: phase 2 done, %0d subcarriers, early second-half beat reported",
+             subcarriers_checked);
 
     // PHASE 3: an aborted tile among live ones
     configure(0, 32, 16);
@@ -445,7 +474,32 @@ module tb_ingress;
     ctx_link.abort[1] = 1'b1;
     wait_drained();
     ctx_link.abort[1] = 1'b0;
-    $display("ingress: phase 3 done, aborted tile dropped and its space returned");
+
+    // a two-bank tile aborted before its second half is announced, and one aborted after
+    configure(1, 64, 12);
+    make_tile(tiles[0], 1, 0, 1'b0, 64, 12);
+    make_tile(tiles[1], 1, 1, 1'b1, 64, 12);
+    announce(1, 0, 1'b0);
+    queue_beats(tiles[0], 60, 1);
+    while (chan_pool.size() != 0 || smp_pool.size() != 0) begin
+      @(negedge clk);
+    end
+    ctx_link.abort[1] = 1'b1;
+    announce(1, 0, 1'b0, 1'b1);
+    wait_drained();
+    ctx_link.abort[1] = 1'b0;
+    announce(1, 1, 1'b1);
+    queue_beats(tiles[1], 60, 1);
+    announce(1, 1, 1'b1, 1'b1);
+    queue_beats(tiles[1], 60, 2);
+    while (chan_pool.size() != 0 || smp_pool.size() != 0) begin
+      @(negedge clk);
+    end
+    repeat (10) @(negedge clk);
+    ctx_link.abort[1] = 1'b1;
+    wait_drained();
+    ctx_link.abort[1] = 1'b0;
+    $display("ingress: phase 3 done, aborted tiles dropped and their space returned");
 
     // PHASE 4: stream rate at (64, 8) with three tiles in flight
     ready_percent = 100;
