@@ -38,7 +38,7 @@ Units
    * - ``kt_job_queue``
      - descriptor fetch and checks, context table, job order, aborts, completion and consumer index
    * - ``kt_tile_fetch``
-     - per RB, announces the tile to ingress, then one channel read per layer and one sample read per data symbol
+     - per RB, announces the tile to ingress, then one channel read per layer and one sample read per data symbol. At 64 antennas above 8 layers, the tile is announced and read in two halves
    * - ``kt_rd_arb``
      - shares the channel port between descriptor fetch and channel tiles, alternating, and the sample port between the transform pass and sample tiles, with the pass first
    * - ``kt_dma_rd``
@@ -94,7 +94,7 @@ All links are valid/ready handshakes unless stated otherwise, and every unit tha
      - a request of 1 to 256 beats with a route (tag, destination, tile, row, first beat). The DMA returns each beat once with the route's beat index counting up, in any order between requests. Beats of aborted jobs and of bursts with an error are dropped and never returned. Responses have no ready
    * - ``kt_tile_if``
      - tile fetch, ingress
-     - announces a tile (tag, RB index, last of job) before any of its reads. Acceptance reserves the whole tile's buffer space: U channel rows of 3B/4 beats and 12 sample rows of 3B/8 beats
+     - announces a tile (tag, RB index, last of job) before any of its reads. Acceptance reserves the whole tile's buffer space: U channel rows of 3B/4 beats and 12 sample rows of 3B/8 beats. A tile of 64 antennas above 8 layers is announced twice, first with ``upper`` low for beats 0 to 23 of each channel row and every sample row, then with ``upper`` high for beats 24 to 47 of each channel row. The second announcement follows the first with no other in between. Once the job is aborted, the second announcement is accepted and reserves nothing
    * - ``kt_err_if``
      - DMA, ingress, job queue
      - one event per error, with code, detail and address. ``fatal`` means the port is unusable
@@ -188,12 +188,18 @@ Unit notes
 Tile DMA
 ~~~~~~~~
 
-Each read manager keeps 16 bursts outstanding, one ID each, and splits requests at 4 KB boundaries. A burst's timer starts when it is allocated and restarts at the address handshake and at every beat. A burst that times out ends for its job, keeps its ID until its late response has arrived and is then discarded. The write manager issues addresses in request order and data in address order, and a burst's timer runs only while it waits on the memory. It posts a ``WRITE_ERROR`` event with the burst's start address for every failed data burst and holds that request's completion until the event is taken. Each manager issues at most one address every two cycles, which costs nothing for bursts of two beats or more. Both managers raise the fatal port event through ``kt_dma_port_timeout``, which counts ``TIMEOUT`` cycles while every ID is held by a timed-out burst and fires once per such spell. Tile fetch announces the next tile once every read of the current one is issued.
+Each read manager keeps 16 bursts outstanding, one ID each, and splits requests at 4 KB boundaries. A burst's timer starts when it is allocated and restarts at the address handshake and at every beat. A burst that times out ends for its job, keeps its ID until its late response has arrived and is then discarded. The write manager issues addresses in request order and data in address order, and a burst's timer runs only while it waits on the memory. It posts a ``WRITE_ERROR`` event with the burst's start address for every failed data burst and holds that request's completion until the event is taken. Each manager issues at most one address every two cycles, which costs nothing for bursts of two beats or more. Both managers raise the fatal port event through ``kt_dma_port_timeout``, which counts ``TIMEOUT`` cycles while every ID is held by a timed-out burst and fires once per such spell. Tile fetch announces the next tile, or the second half of a split tile, once every read of the current one is issued.
 
 Ingress and Gram array
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The tile buffers have three slots of three banks each, 1,152 channel beats and 864 sample beats in all. A 64-antenna tile above 8 layers takes two channel banks, and its first bank is freed once its half has been streamed, so 1.5 such tiles are in flight. The Gram array buffers a whole subcarrier in two operand banks and spends every cycle on Lanes/B products, each summed over all antennas in a pipelined adder tree. Each beat of the link is registered before it is written into the banks, so that the handshake does not enable the banks in the cycle it is taken. Three result banks let rounding and output of one subcarrier overlap accumulation of the next. The result store is split into four parts of four columns, and each part has its own register for the write address, which is formed one cycle ahead from the token that the adder tree is about to finish. It takes 33 cycles per subcarrier at (64, 8), 41 at (32, 16) and 82 at (64, 16) with 256 lanes, every lane busy (``make test-gram``).
+The tile buffers have three slots of three banks each, 1,152 channel beats and 864 sample beats in all, so three tiles of (64, 8) are in flight. A 64-antenna tile above 8 layers takes two channel banks, each holding six subcarriers of every layer, and the banks are managed as half-tile pages:
+
+- The first announcement of such a tile takes a slot and one channel bank, and the second takes the next bank.
+- Each bank counts its own channel beats. The stream starts the first half once its bank and the tile's samples have landed, without waiting for the second half.
+- The first bank is freed once its half has been streamed, and the second with the tile.
+
+Three halves are therefore in flight at 16 layers. A beat of the second half that arrives before its bank is reserved is a sequence error. A tile dropped by an abort returns only the banks that it still holds. The Gram array buffers a whole subcarrier in two operand banks and spends every cycle on Lanes/B products, each summed over all antennas in a pipelined adder tree. Each beat of the link is registered before it is written into the banks, so that the handshake does not enable the banks in the cycle it is taken. Three result banks let rounding and output of one subcarrier overlap accumulation of the next. The result store is split into four parts of four columns, and each part has its own register for the write address, which is formed one cycle ahead from the token that the adder tree is about to finish. It takes 33 cycles per subcarrier at (64, 8), 41 at (32, 16) and 82 at (64, 16) with 256 lanes, every lane busy (``make test-gram``).
 
 Scheduler
 ~~~~~~~~~
