@@ -345,11 +345,22 @@ int32_t kt_model_run_job(uint64_t ring_base, uint32_t ring_index) {
   bool data_job = res.code == KT_MODEL_OK;
 
   // read errors
+  // A channel row of a 64-antenna tile above 8 layers is read as two halves of six subcarriers,
+  // so a failing burst of the second half starts at the half.
   if (data_job) {
     std::vector<std::pair<uint64_t, uint64_t>> bursts;
+    bool split = b == 64 && u > 8;
     for (uint32_t rb = 0; rb < rbs; rb++) {
       uint64_t offset = 48 * uint64_t(b) * rb;
-      for (int l = 0; l < u; l++) split_run(chn_addr + uint64_t(l) * chn_stride + offset, 48 * b, bursts);
+      for (int l = 0; l < u; l++) {
+        uint64_t row = chn_addr + uint64_t(l) * chn_stride + offset;
+        if (split) {
+          split_run(row, 24 * b, bursts);
+          split_run(row + 24 * b, 24 * b, bursts);
+        } else {
+          split_run(row, 48 * b, bursts);
+        }
+      }
       for (int t = 0; t < 12; t++) split_run(smp_addr + uint64_t(t) * smp_stride + offset, 48 * b, bursts);
     }
     for (auto &burst : bursts) read_hits(s.errors, burst.first, burst.second, job.failing);

@@ -1364,6 +1364,22 @@ void test_errors() {
     check(sum == 0, "aborted job: counts not zero");
   }
 
+  // a channel row of 64 antennas above 8 layers is read in halves, so a failing burst of the
+  // second half starts at the half or at the 4 KB page of the failing byte
+  {
+    kt_model_reset();
+    job_spec_t j = small_job(64);
+    j.u = 12;
+    default_strides(j);
+    uint64_t half = j.chn + j.chn_stride + 48 * 64 * 2 + 24 * 64;  // layer 1, RB 2, subcarrier 6
+    uint64_t burst = std::max(half, (half + 100) & ~uint64_t(4095));
+    kt_model_err_add(half + 100, half + 100, 0, KT_MODEL_RESP_SLVERR);
+    kt_model_result_t r = result_of(run_small(j));
+    check(r.code == KT_MODEL_ABORTED && r.detail == 1 && r.addr == burst && r.addr_known,
+          "split channel SLVERR: code %d detail %d addr %llx, expected %llx", r.code, r.detail,
+          (unsigned long long)r.addr, (unsigned long long)burst);
+  }
+
   // a broken RLAST on a sample burst ends the job with SEQUENCE_ERROR, the address unclaimed
   for (int resp : {int(KT_MODEL_RESP_RLAST_EARLY), int(KT_MODEL_RESP_RLAST_LATE)}) {
     kt_model_reset();

@@ -228,6 +228,21 @@
     clear_errors();
   endtask
 
+  // A read error in the second half of a 64-antenna tile above 8 layers, which is announced and
+  // read apart from the first, followed by a job of the same shape.
+  task automatic split_tile_error_phase();
+    kt_tb_job j = new_job(64, 12, 4);
+    addr_t at = j.get_addr('h38) + addr_t'(5 * j.word['h40/4] + 48 * 64 * 2 + 24 * 64 + 64);
+    $display("[tb] read error in the second half of a split tile at %h", at);
+    add_error(at, at, 0, 1);
+    submit(j);
+    submit(new_job(64, 12, 2));
+    doorbell();
+    arm_watchdog(0);
+    close_batch();
+    clear_errors();
+  endtask
+
   task automatic test_errors();
     set_memory(50, 50, 5, 1);
     configure(40'h00_0123_4500 & ~40'hff, 8, 65536);
@@ -238,6 +253,7 @@
     timeout_phase();
     write_error_phase();
     abort_reuse_phase();
+    split_tile_error_phase();
 
     // every descriptor check, then the parts not built, each followed by a healthy job
     for (int detail = 1; detail <= 13; detail++) begin
