@@ -338,7 +338,7 @@ Every complex value in memory is 32 bits: I in bits 15:0 and Q in bits 31:16, tw
      - ``P + r (64 + 4 B U) + 64 + 4 (b U + i)``
      - exported weight of antenna b and layer i of RB r
 
-For each RB the block reads one channel burst run per layer (12 B 4 bytes) and one sample burst run per data symbol (12 B 4 bytes). Runs are split into bursts at 4 KB boundaries. Bit j of an LLR follows the bit order of 3GPP TS 38.211 sec. 5.1 for the layer's modulation, so bit 0 is the first bit mapped onto the symbol. A positive LLR favours the bit value 0. An erased LLR is zero.
+For each RB the block reads one channel burst run per layer (12 B 4 bytes) and one sample burst run per data symbol (12 B 4 bytes). At 64 antennas above 8 layers each channel run is read as two runs of 6 B 4 bytes, one per half of the RB. Runs are split into bursts at 4 KB boundaries. Bit j of an LLR follows the bit order of 3GPP TS 38.211 sec. 5.1 for the layer's modulation, so bit 0 is the first bit mapped onto the symbol. A positive LLR favours the bit value 0. An erased LLR is zero.
 
 The precoder export, when built, writes per RB the weights ``conj(H A^-1)`` of subcarrier 6 of the RB, so that they apply to the downlink channel H^T under TDD reciprocity.
 
