@@ -37,6 +37,7 @@ module kt_ingress
   logic [4:0] tile_layers;
   logic [1:0] tile_size;
   logic tile_two_banks;
+  logic [9:0] tile_chan_beats;
   logic tile_accept;
   logic slot_take;
   logic upper_take;
@@ -46,6 +47,7 @@ module kt_ingress
   assign tile_layers = ctx.ctx[tile.tag].layers;
   assign tile_size = ing_size(ctx.ctx[tile.tag].antennas[6:5]);
   assign tile_two_banks = (tile_size == 2'd2) && (tile_layers > 5'd8);
+  assign tile_chan_beats = (10'({tile_layers, 3'd0}) + 10'({tile_layers, 2'd0})) << tile_size;
   assign tile.ready = tile.upper ? (ctx.abort[tile.tag] || chan_used != 2'(IngBanks)) :
       (slot_used != 2'(IngSlots)) && (chan_used != 2'(IngBanks));
   assign tile_accept = tile.valid && tile.ready;
@@ -70,8 +72,7 @@ module kt_ingress
       tile_record.chan_bank = ing_next_bank(ing_next_bank(chan_head));
     end
     tile_record.half_layers   = 4'((tile_layers + 5'd1) >> 1);
-    tile_record.chan_expected = IngBankCountW'(
-        (10'({tile_layers, 3'd0}) + 10'({tile_layers, 2'd0})) << tile_size >> tile_two_banks);
+    tile_record.chan_expected = IngBankCountW'(tile_chan_beats >> tile_two_banks);
     tile_record.smp_expected  = 9'(9'd72 << tile_size);
   end
 
@@ -503,25 +504,25 @@ module kt_ingress
   logic [KtTags-1:0] stream_busy;
 
   kt_ingress_stream u_stream (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ctx            (ctx),
-      .head           (slots[slot_head]),
-      .head_slot      (slot_head),
-      .head_complete  (complete[slot_head]),
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ctx                (ctx),
+      .head               (slots[slot_head]),
+      .head_slot          (slot_head),
+      .head_complete      (complete[slot_head]),
       .head_lower_complete(lower_complete[slot_head]),
-      .head_stats     (stats[slot_head]),
-      .chan_read_en   (chan_read_en),
-      .chan_read_addr (chan_read_addr),
-      .chan_read_data (chan_read_data),
-      .smp_read_en    (smp_read_en),
-      .smp_read_addr  (smp_read_addr),
-      .smp_read_data  (smp_read_data),
-      .free_first_bank(free_first_bank),
-      .free_tile      (free_tile),
-      .free_lower_bank(free_lower_bank),
-      .sc             (sc),
-      .busy_tag       (stream_busy)
+      .head_stats         (stats[slot_head]),
+      .chan_read_en       (chan_read_en),
+      .chan_read_addr     (chan_read_addr),
+      .chan_read_data     (chan_read_data),
+      .smp_read_en        (smp_read_en),
+      .smp_read_addr      (smp_read_addr),
+      .smp_read_data      (smp_read_data),
+      .free_first_bank    (free_first_bank),
+      .free_tile          (free_tile),
+      .free_lower_bank    (free_lower_bank),
+      .sc                 (sc),
+      .busy_tag           (stream_busy)
   );
 
   // SEQUENCE ERRORS

@@ -10,16 +10,16 @@ module kt_ingress_chk
     input logic [KtTags-1:0] ctx_abort,
 
     // SPACE
-    input ing_tile_t [IngSlots-1:0]                          slots,
+    input ing_tile_t [IngSlots-1:0]                         slots,
     input logic      [IngSlots-1:0][1:0][IngBankCountW-1:0] chan_count,
-    input logic      [IngSlots-1:0][8:0]                     smp_count,
-    input logic      [         1:0]                          slot_used,
-    input logic      [         1:0]                          chan_used,
-    input logic      [         1:0]                          slot_tail,
-    input logic                                              tile_accept,
-    input logic                                              upper_take,
-    input logic      [  KtTagW-1:0]                          tile_tag,
-    input logic      [   KtRbW-1:0]                          tile_index,
+    input logic      [IngSlots-1:0][8:0]                    smp_count,
+    input logic      [         1:0]                         slot_used,
+    input logic      [         1:0]                         chan_used,
+    input logic      [         1:0]                         slot_tail,
+    input logic                                             tile_accept,
+    input logic                                             upper_take,
+    input logic      [  KtTagW-1:0]                         tile_tag,
+    input logic      [   KtRbW-1:0]                         tile_index,
 
     // LANDING
     input logic chan_write,

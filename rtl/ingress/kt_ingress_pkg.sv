@@ -27,18 +27,18 @@ package kt_ingress_pkg;
   } ing_stats_t;
 
   typedef struct packed {
-    logic              valid;
-    logic [KtTagW-1:0] tag;
-    logic [KtRbW-1:0]  tile;
-    logic              last;           // last tile of the job
-    logic [4:0]        layers;
-    logic [1:0]        size;           // antennas: 0 for 16, 1 for 32, 2 for 64
-    logic              two_banks;      // channel tile spans two banks, six subcarriers each
-    logic              upper;          // second bank of a two-bank tile reserved
-    logic [1:0]        chan_bank;      // first channel bank
-    logic [3:0]        half_layers;    // ceil(U / 2), rows per parity
+    logic                     valid;
+    logic [KtTagW-1:0]        tag;
+    logic [KtRbW-1:0]         tile;
+    logic                     last;           // last tile of the job
+    logic [4:0]               layers;
+    logic [1:0]               size;           // antennas: 0 for 16, 1 for 32, 2 for 64
+    logic                     two_banks;      // channel tile spans two banks, six subcarriers each
+    logic                     upper;          // second bank of a two-bank tile reserved
+    logic [1:0]               chan_bank;      // first channel bank
+    logic [3:0]               half_layers;    // ceil(U / 2), rows per parity
     logic [IngBankCountW-1:0] chan_expected;  // channel beats per bank
-    logic [8:0]        smp_expected;
+    logic [8:0]               smp_expected;
   } ing_tile_t;
 
   // antennas 16, 32 or 64 from bits 6:5 of the antenna count

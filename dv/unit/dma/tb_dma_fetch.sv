@@ -138,7 +138,7 @@ module tb_dma_fetch;
       if (tile_link.valid && tile_link.ready) begin
         tiles.push_back('{tag: int'(tile_link.tag), tile: int'(tile_link.tile),
                         last: tile_link.last, upper: tile_link.upper});
-        open_tile[tile_link.tag] = int'(tile_link.tile);
+        open_tile[tile_link.tag]  = int'(tile_link.tile);
         open_upper[tile_link.tag] = tile_link.upper;
       end
       if (chn_link.req_valid && chn_link.req_ready) begin
@@ -151,8 +151,12 @@ module tb_dma_fetch;
                 1, "[tb] channel read for tile %0d before its announcement", chn_link.req_route.tile
             );
           if ((chn_link.req_route.beat != 0) != open_upper[chn_link.req_route.tag])
-            $fatal(1, "[tb] channel read from beat %0d of tile %0d outside the announced half",
-                   chn_link.req_route.beat, chn_link.req_route.tile);
+            $fatal(
+                1,
+                "[tb] channel read from beat %0d of tile %0d outside the announced half",
+                chn_link.req_route.beat,
+                chn_link.req_route.tile
+            );
           chn_reads.push_back('{addr: chn_link.req_addr, beats: int'(chn_link.req_beats),
                               route: chn_link.req_route});
           if (desc_link.req_valid) tile_run++;
@@ -163,7 +167,9 @@ module tb_dma_fetch;
         if (open_tile[smp_link.req_route.tag] != int'(smp_link.req_route.tile) ||
             open_upper[smp_link.req_route.tag])
           $fatal(
-              1, "[tb] sample read for tile %0d outside the first announcement", smp_link.req_route.tile
+              1,
+              "[tb] sample read for tile %0d outside the first announcement",
+              smp_link.req_route.tile
           );
         smp_reads.push_back('{addr: smp_link.req_addr, beats: int'(smp_link.req_beats),
                             route: smp_link.req_route});
@@ -220,7 +226,7 @@ module tb_dma_fetch;
   // channel row, the sample rows with the first half.
   function automatic void check_announcement(input int tag, input int r, input bit upper);
     kt_ctx_t c = ctx[tag];
-    tile_t announced = tiles.pop_front();
+    tile_t   announced = tiles.pop_front();
     if (announced.tag != tag || announced.tile != r || announced.last != (r == int'(c.rb_count) - 1) ||
         announced.upper != upper)
       $fatal(

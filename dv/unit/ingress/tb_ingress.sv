@@ -437,10 +437,12 @@ module tb_ingress;
       int sent_before;
       announce(2, 1, 1'b1, 1'b1);
       sent_before = first_beat_cycle.size();
-      $display("ingress: second half of the second 16-layer tile accepted after %0d of 12 subcarriers of the first were sent",
-               sent_before);
+      $display(
+          "ingress: second half of the second 16-layer tile accepted after %0d of 12 subcarriers of the first were sent",
+          sent_before);
       if (sent_before < 6 || sent_before == 12) begin
-        $fatal(1, "ingress: second half accepted after %0d subcarriers, expected 6 to 11", sent_before);
+        $fatal(1, "ingress: second half accepted after %0d subcarriers, expected 6 to 11",
+               sent_before);
       end
     end
     queue_beats(tiles[1], 100, 2);
