@@ -228,6 +228,21 @@
     clear_errors();
   endtask
 
+  // A read error in the second half of a 64-antenna tile above 8 layers, which is announced and
+  // read apart from the first, followed by a job of the same shape.
+  task automatic split_tile_error_phase();
+    kt_tb_job j = new_job(64, 12, 4);
+    addr_t at = j.get_addr('h38) + addr_t'(5 * j.word['h40/4] + 48 * 64 * 2 + 24 * 64 + 64);
+    $display("[tb] read error in the second half of a split tile at %h", at);
+    add_error(at, at, 0, 1);
+    submit(j);
+    submit(new_job(64, 12, 2));
+    doorbell();
+    arm_watchdog(0);
+    close_batch();
+    clear_errors();
+  endtask
+
   task automatic test_errors();
     set_memory(50, 50, 5, 1);
     configure(40'h00_0123_4500 & ~40'hff, 8, 65536);
@@ -238,6 +253,7 @@
     timeout_phase();
     write_error_phase();
     abort_reuse_phase();
+    split_tile_error_phase();
 
     // every descriptor check, then the parts not built, each followed by a healthy job
     for (int detail = 1; detail <= 13; detail++) begin
@@ -690,15 +706,27 @@
   endtask
 
   // Target 1 is the adaptive full slot. The exact and 16-layer runs are design figures.
+  // Full promotion must run no slower than exact mode on the same slot.
   task automatic test_perf();
     longint unsigned per_slot;
+    longint unsigned exact_slot;
+    longint unsigned promoted_slot;
     set_memory(200, 200, 10, 1);
     configure(40'h00_0040_0000, 8, 65536);
-    perf_batch("exact, B 64, U 8, N 273", 0, 8, 273, 1, per_slot);
+    perf_batch("exact, B 64, U 8, N 273", 0, 8, 273, 1, exact_slot);
     perf_batch("exact, B 64, U 16, N 136", 0, 16, 136, 1, per_slot);
     if (!modes_built()) return;
     perf_batch("adaptive S 12, B 64, U 16, N 136", 1, 16, 136, 1, per_slot);
     perf_batch("adaptive S 12 with every step promoted, B 64, U 8, N 273", 1, 8, 273, 1, per_slot, 0);
+
+    perf_batch("adaptive S 12 with every step promoted, two slots, B 64, U 8, N 273", 1, 8, 273, 2,
+               promoted_slot, 0);
+    $display("[tb] perf: every step promoted: %0d cycles per slot over two slots, exact mode %0d, %s",
+             promoted_slot, exact_slot, promoted_slot <= exact_slot ? "no slower" : "slower");
+    if (promoted_slot > exact_slot)
+      fail($sformatf("full promotion takes %0d cycles per slot against %0d in exact mode", promoted_slot,
+                     exact_slot));
+
     perf_batch("adaptive S 12, B 64, U 8, N 273", 1, 8, 273, 2, per_slot);
     perf_dfts();
     $display("[tb] perf: target 1: %0d cycles per slot, target 150000 %s", per_slot,
