@@ -706,26 +706,33 @@
   endtask
 
   // Target 1 is the adaptive full slot. The exact and 16-layer runs are design figures.
-  // Full promotion must run no slower than exact mode on the same slot.
+  // Full promotion must run no slower than exact mode, alone and in two slots back to back.
+  task automatic check_no_slower(input string what, input longint unsigned promoted,
+                                 input longint unsigned exact);
+    $display("[tb] perf: every step promoted, %s: %0d cycles per slot, exact mode %0d, %s", what, promoted,
+             exact, promoted <= exact ? "no slower" : "slower");
+    if (promoted > exact)
+      fail($sformatf("full promotion, %s, takes %0d cycles per slot against %0d in exact mode", what,
+                     promoted, exact));
+  endtask
+
   task automatic test_perf();
     longint unsigned per_slot;
     longint unsigned exact_slot;
+    longint unsigned exact_pair;
     longint unsigned promoted_slot;
     set_memory(200, 200, 10, 1);
     configure(40'h00_0040_0000, 8, 65536);
     perf_batch("exact, B 64, U 8, N 273", 0, 8, 273, 1, exact_slot);
+    perf_batch("exact, two slots, B 64, U 8, N 273", 0, 8, 273, 2, exact_pair);
     perf_batch("exact, B 64, U 16, N 136", 0, 16, 136, 1, per_slot);
     if (!modes_built()) return;
     perf_batch("adaptive S 12, B 64, U 16, N 136", 1, 16, 136, 1, per_slot);
-    perf_batch("adaptive S 12 with every step promoted, B 64, U 8, N 273", 1, 8, 273, 1, per_slot, 0);
-
+    perf_batch("adaptive S 12 with every step promoted, B 64, U 8, N 273", 1, 8, 273, 1, promoted_slot, 0);
+    check_no_slower("one slot", promoted_slot, exact_slot);
     perf_batch("adaptive S 12 with every step promoted, two slots, B 64, U 8, N 273", 1, 8, 273, 2,
                promoted_slot, 0);
-    $display("[tb] perf: every step promoted: %0d cycles per slot over two slots, exact mode %0d, %s",
-             promoted_slot, exact_slot, promoted_slot <= exact_slot ? "no slower" : "slower");
-    if (promoted_slot > exact_slot)
-      fail($sformatf("full promotion takes %0d cycles per slot against %0d in exact mode", promoted_slot,
-                     exact_slot));
+    check_no_slower("two slots", promoted_slot, exact_pair);
 
     perf_batch("adaptive S 12, B 64, U 8, N 273", 1, 8, 273, 2, per_slot);
     perf_dfts();
