@@ -1,6 +1,7 @@
 // Small-matrix engine: equalization, per-layer gain, SINR and LLR scale, fault entries.
 module kt_sme
   import kt_pkg::*;
+  import kt_sme_step_pkg::*;
 (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -8,7 +9,16 @@ module kt_sme
            kt_mat_if.dst               mat,
            kt_re_if.src                re,
            kt_stat_if.src              stat,
-    output logic          [KtTags-1:0] busy_tag
+    output logic          [KtTags-1:0] busy_tag,
+
+    // shared product array, operands a cycle after mac_issue
+    input  logic                          mac_yield,
+    output logic                          mac_issue,
+    output kt_row_t  [KtLanesPerBeat-1:0] mac_a,
+    output kt_row_t                       mac_b,
+    output logic                          mac_split,
+    input  kt_cdot_t [KtLanesPerBeat-1:0] mac_sum,
+    input  kt_cdot_t [KtLanesPerBeat-1:0] mac_high
 );
 
   localparam int Buffers = 2;
@@ -17,13 +27,18 @@ module kt_sme
   localparam int LayersW = KtLayerW + 1;  // U, 1 to 16
   localparam int RowW = $bits(kt_cm18_t) * KtMaxLayers;
   localparam int XDepth = Buffers * Groups;
-  localparam int YDepth = Buffers << KtSymbolW;  // buffer and symbol form the address
+  localparam int YDepth = Buffers << (KtSymbolW - 1);  // buffer and symbol pair form the address
   localparam int XShiftW = 7;
   localparam int PendingW = $clog2(KtMaxLayers + 1);
   localparam int LaneLatency = 7;
+  localparam int HalfTerms = KtMaxLayers / 2;
+  localparam int PackedLayers = HalfTerms;  // two symbols per issue up to here
+  localparam int Sides = 2;
   // Beats are issued only against free FIFO space, so the datapath never
-  // stalls. The depth covers the RAM read, the lanes and the credit loop.
-  localparam int ReDepth = LaneLatency + 4;
+  // stalls. The depth covers the RAM read, the lanes and the credit loop,
+  // and lets a packed issue run ahead of the demapper while the step
+  // engine takes the array.
+  localparam int ReDepth = LaneLatency + 9;
   localparam int ReCountW = $clog2(ReDepth + 1);
   localparam int StatDepth = 2;
   localparam int StatCountW = $clog2(StatDepth + 1);
@@ -52,9 +67,12 @@ module kt_sme
     logic [KtTagW-1:0]      tag;
     logic [KtScW-1:0]       sc;
     logic [KtSymbolW-1:0]   symbol;
+    logic                   packed_pair;    // second beat at symbol + 1
+    logic                   switch_side;    // last group of its symbol
     logic                   job_last;
     logic [LayersW-1:0]     layers;
     logic                   erase_all;
+    logic                   erase_all_odd;
     logic [KtMaxLayers-1:0] zero_column;
   } beat_meta_t;
 
@@ -63,6 +81,7 @@ module kt_sme
     logic [KtScW-1:0]                 sc;
     logic [KtSymbolW-1:0]             symbol;
     logic                             job_last;
+    logic                             switch_side;
     kt_re_lane_t [KtLanesPerBeat-1:0] lane;
   } re_beat_t;
 
@@ -121,8 +140,9 @@ module kt_sme
   logic [GroupW-1:0] group;
   logic [KtSymbolW-1:0] symbol;
   kt_cm18_t [KtLanesPerBeat-1:0][KtMaxLayers-1:0] x_rows;
-  kt_cm18_t [KtMaxLayers-1:0] y_row;
+  kt_cm18_t [Sides-1:0][KtMaxLayers-1:0] y_rows;
   kt_cm18_t [KtMaxLayers-1:0] row_masked;
+  logic comp_packed;
 
   for (genvar k = 0; k < KtLanesPerBeat; k++) begin : g_x_bank
     kt_ram_1r1w #(
@@ -147,18 +167,26 @@ module kt_sme
     end
   end
 
-  kt_ram_1r1w #(
-      .WIDTH(RowW),
-      .DEPTH(YDepth)
-  ) u_y_ram (
-      .clk    (clk),
-      .rd_en  (issue),
-      .rd_addr({comp_sel, symbol}),
-      .rd_data(y_row),
-      .wr_en  (y_write),
-      .wr_addr({load_sel, KtSymbolW'(mat.row)}),
-      .wr_data(row_masked)
-  );
+  // The Y rows of even and odd symbols sit in two RAMs, so that a packed
+  // issue reads the two symbols of a pair at once.
+  for (genvar p = 0; p < Sides; p++) begin : g_y_bank
+    logic read_here;
+
+    assign read_here = issue && (comp_packed || symbol[0] == 1'(p));
+
+    kt_ram_1r1w #(
+        .WIDTH(RowW),
+        .DEPTH(YDepth)
+    ) u_y_ram (
+        .clk    (clk),
+        .rd_en  (read_here),
+        .rd_addr({comp_sel, symbol[KtSymbolW-1:1]}),
+        .rd_data(y_rows[p]),
+        .wr_en  (y_write && mat.row[0] == 1'(p)),
+        .wr_addr({load_sel, mat.row[KtSymbolW-1:1]}),
+        .wr_data(row_masked)
+    );
+  end
 
   // LAYER GAINS
   logic early_valid;
@@ -281,7 +309,7 @@ module kt_sme
   logic last_beat;
   logic comp_done;
   logic comp_drop;
-  logic [ReCountW-1:0] occupancy;
+  logic [ReCountW-1:0] occupancy[Sides];
   logic stat_room;
   logic [GroupW-1:0] last_group;
 
@@ -289,10 +317,13 @@ module kt_sme
   assign comp_abort = ctx.abort[comp_info.tag];
   assign comp_ready = state[comp_sel] == BufFull && pending[comp_sel] == '0;
   assign last_group = GroupW'((comp_info.layers - LayersW'(1)) >> GroupW);
+  assign comp_packed = comp_info.layers <= LayersW'(PackedLayers);
   assign first_beat = symbol == '0 && group == '0;
-  assign last_beat = symbol == KtSymbolW'(KtSymbols - 1) && group == last_group;
-  assign issue = comp_ready && !comp_abort && occupancy < ReCountW'(ReDepth)
-      && (!first_beat || stat_room);
+  assign last_beat = symbol == KtSymbolW'(comp_packed ? KtSymbols - 2 : KtSymbols - 1)
+      && group == last_group;
+  assign issue = comp_ready && !comp_abort && !mac_yield && occupancy[0] < ReCountW'(ReDepth)
+      && (!comp_packed || occupancy[1] < ReCountW'(ReDepth)) && (!first_beat || stat_room);
+  assign mac_issue = issue;
   assign comp_done = issue && last_beat;
   assign comp_drop = state[comp_sel] == BufFull && comp_abort;
 
@@ -340,7 +371,7 @@ module kt_sme
       end else if (issue) begin
         if (group == last_group) begin
           group  <= '0;
-          symbol <= symbol + 1'b1;
+          symbol <= symbol + (comp_packed ? KtSymbolW'(2) : KtSymbolW'(1));
         end else begin
           group <= group + 1'b1;
         end
@@ -349,17 +380,24 @@ module kt_sme
   end
 
   // BEAT PIPELINE
+  // A packed issue carries layers 4g to 4g+3 of symbols s and s+1, one
+  // symbol in each half of every lane.
+  localparam int SumStage = LaneLatency - 2;  // exact sums in this stage
+
   logic [LaneLatency:0] pipe_valid;
+  logic [LaneLatency:0] pipe_packed;
   logic [LaneLatency:0] pipe_sel;  // buffer of each beat
   beat_meta_t pipe_meta[LaneLatency+1];
-  logic signed [XShiftW-1:0] lane_x_shift[KtLanesPerBeat];
-  kt_iq16_t lane_x[KtLanesPerBeat];
+  logic signed [XShiftW-1:0] lane_x_shift[SumStage+1][KtLanesPerBeat];
+  kt_iq16_t lane_x[Sides][KtLanesPerBeat];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pipe_valid <= '0;
+      pipe_valid  <= '0;
+      pipe_packed <= '0;
     end else begin
-      pipe_valid <= {pipe_valid[LaneLatency-1:0], issue};
+      pipe_valid  <= {pipe_valid[LaneLatency-1:0], issue};
+      pipe_packed <= {pipe_packed[LaneLatency-1:0], issue && comp_packed};
     end
   end
 
@@ -372,26 +410,54 @@ module kt_sme
     pipe_meta[0].tag <= comp_info.tag;
     pipe_meta[0].sc <= comp_info.sc;
     pipe_meta[0].symbol <= symbol;
+    pipe_meta[0].packed_pair <= comp_packed;
+    pipe_meta[0].switch_side <= comp_packed && group == last_group;
     pipe_meta[0].job_last <= comp_info.job_last && last_beat;
     pipe_meta[0].layers <= comp_info.layers;
     pipe_meta[0].erase_all <= comp_info.clip_channel || comp_info.failed
         || comp_info.clip_sample[symbol];
+    pipe_meta[0].erase_all_odd <= comp_info.clip_channel || comp_info.failed
+        || comp_info.clip_sample[symbol+1'b1];
     pipe_meta[0].zero_column <= comp_info.zero_column;
     for (int s = 1; s <= LaneLatency; s++) begin
       pipe_meta[s] <= pipe_meta[s-1];
     end
     for (int k = 0; k < KtLanesPerBeat; k++) begin
-      lane_x_shift[k] <= param_x_shift[comp_sel][{group, GroupW'(k)}];
+      lane_x_shift[0][k] <= param_x_shift[comp_sel][{group, GroupW'(k)}];
+      for (int s = 1; s <= SumStage; s++) begin
+        lane_x_shift[s][k] <= lane_x_shift[s-1][k];
+      end
     end
   end
 
+  // ARRAY OPERANDS
+  always_comb begin
+    for (int k = 0; k < KtLanesPerBeat; k++) begin
+      mac_a[k] = pipe_packed[0] ? {x_rows[k][HalfTerms-1:0], x_rows[k][HalfTerms-1:0]} : x_rows[k];
+    end
+    if (pipe_packed[0]) begin
+      mac_b = {y_rows[1][HalfTerms-1:0], y_rows[0][HalfTerms-1:0]};
+    end else begin
+      mac_b = y_rows[pipe_meta[0].symbol[0]];
+    end
+    mac_split = pipe_packed[0];
+  end
+
   for (genvar k = 0; k < KtLanesPerBeat; k++) begin : g_lane
-    kt_sme_lane u_lane (
+    kt_sme_round u_round_even (
         .clk    (clk),
-        .row    (x_rows[k]),
-        .column (y_row),
-        .x_shift(lane_x_shift[k]),
-        .x      (lane_x[k])
+        .sum_i  (mac_sum[k].i),
+        .sum_q  (mac_sum[k].q),
+        .x_shift(lane_x_shift[SumStage][k]),
+        .x      (lane_x[0][k])
+    );
+
+    kt_sme_round u_round_odd (
+        .clk    (clk),
+        .sum_i  (mac_high[k].i),
+        .sum_q  (mac_high[k].q),
+        .x_shift(lane_x_shift[SumStage][k]),
+        .x      (lane_x[1][k])
     );
   end
 
@@ -399,68 +465,88 @@ module kt_sme
   // The per-layer values are read as the beat leaves the lanes. A new
   // subcarrier in the same buffer writes them no earlier than the gain
   // latency after its first row, which is later than the last beat of the
-  // previous one leaves.
+  // previous one leaves. Side 0 takes every beat of an unpacked issue and
+  // the even symbol of a packed one, side 1 the odd symbol.
   beat_meta_t out_meta;
-  re_beat_t push_beat;
+  re_beat_t push_beat[Sides];
+  re_beat_t fifo_head[Sides];
   re_beat_t head_beat;
   logic push_valid;
   logic drop;
+  logic [Sides-1:0] push_side;
+  logic [Sides-1:0] drop_side;
+  logic [Sides-1:0] pop_side;
+  logic [Sides-1:0] fifo_ready;
+  logic [Sides-1:0] fifo_valid;
+  logic [ReCountW-1:0] fifo_count[Sides];
+  logic read_side;  // side of the next beat on the link
+  logic head_valid;
   logic push;
   logic pop;
-  logic re_fifo_ready;
-  logic re_fifo_valid;
-  logic [$clog2(ReDepth+1)-1:0] re_fifo_count;
 
   assign out_meta = pipe_meta[LaneLatency];
   assign push_valid = pipe_valid[LaneLatency];
   assign drop = push_valid && ctx.abort[out_meta.tag];
   assign push = push_valid && !drop;
+  assign push_side = {push && pipe_packed[LaneLatency], push};
+  assign drop_side = {drop && pipe_packed[LaneLatency], drop};
 
   always_comb begin
-    push_beat.tag = out_meta.tag;
-    push_beat.sc = out_meta.sc;
-    push_beat.symbol = out_meta.symbol;
-    push_beat.job_last = out_meta.job_last;
-    for (int k = 0; k < KtLanesPerBeat; k++) begin
-      logic [KtLayerW-1:0] layer;
-      layer = {out_meta.group, GroupW'(k)};
-      push_beat.lane[k] = '0;
-      if (LayersW'(layer) < out_meta.layers) begin
-        push_beat.lane[k].valid = 1'b1;
-        push_beat.lane[k].layer = layer;
-        push_beat.lane[k].modulation = kt_mod_e'(ctx.ctx[out_meta.tag].modulation[layer]);
-        push_beat.lane[k].erase = out_meta.erase_all || out_meta.zero_column[layer];
-        push_beat.lane[k].x = lane_x[k];
-        push_beat.lane[k].mu = param_mu[pipe_sel[LaneLatency]][layer];
-        push_beat.lane[k].scale = param_scale[pipe_sel[LaneLatency]][layer];
-        push_beat.lane[k].shift = param_shift[pipe_sel[LaneLatency]][layer];
+    for (int p = 0; p < Sides; p++) begin
+      push_beat[p].tag = out_meta.tag;
+      push_beat[p].sc = out_meta.sc;
+      push_beat[p].symbol = out_meta.symbol + KtSymbolW'(p);
+      push_beat[p].job_last = out_meta.job_last && (p == 1 || !out_meta.packed_pair);
+      push_beat[p].switch_side = out_meta.switch_side;
+      for (int k = 0; k < KtLanesPerBeat; k++) begin
+        logic [KtLayerW-1:0] layer;
+        layer = {out_meta.group, GroupW'(k)};
+        push_beat[p].lane[k] = '0;
+        if (LayersW'(layer) < out_meta.layers) begin
+          push_beat[p].lane[k].valid = 1'b1;
+          push_beat[p].lane[k].layer = layer;
+          push_beat[p].lane[k].modulation = kt_mod_e'(ctx.ctx[out_meta.tag].modulation[layer]);
+          push_beat[p].lane[k].erase = (p == 1 ? out_meta.erase_all_odd : out_meta.erase_all)
+              || out_meta.zero_column[layer];
+          push_beat[p].lane[k].x = lane_x[p][k];
+          push_beat[p].lane[k].mu = param_mu[pipe_sel[LaneLatency]][layer];
+          push_beat[p].lane[k].scale = param_scale[pipe_sel[LaneLatency]][layer];
+          push_beat[p].lane[k].shift = param_shift[pipe_sel[LaneLatency]][layer];
+        end
       end
     end
   end
 
-  kt_fifo #(
-      .WIDTH($bits(re_beat_t)),
-      .DEPTH(ReDepth)
-  ) u_re_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (push),
-      .in_ready (re_fifo_ready),
-      .in_data  (push_beat),
-      .out_valid(re_fifo_valid),
-      .out_ready(pop),
-      .out_data (head_beat),
-      .count    (re_fifo_count)
-  );
+  for (genvar p = 0; p < Sides; p++) begin : g_side
+    kt_fifo #(
+        .WIDTH($bits(re_beat_t)),
+        .DEPTH(ReDepth)
+    ) u_re_fifo (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (push_side[p]),
+        .in_ready (fifo_ready[p]),
+        .in_data  (push_beat[p]),
+        .out_valid(fifo_valid[p]),
+        .out_ready(pop_side[p]),
+        .out_data (fifo_head[p]),
+        .count    (fifo_count[p])
+    );
+  end
 
   // A head beat of an aborted job is discarded unless it is already on the
-  // link, because a beat once offered stays until it is taken.
+  // link, because a beat once offered stays until it is taken. The link
+  // reads side 0 until a beat that ends a symbol of a packed issue, then
+  // side 1 for the same groups of the next symbol.
   logic re_offered;
   logic re_discard;
 
-  assign re_discard = re_fifo_valid && ctx.abort[head_beat.tag] && !re_offered;
-  assign re.valid = re_fifo_valid && !re_discard;
+  assign head_beat = fifo_head[read_side];
+  assign head_valid = fifo_valid[read_side];
+  assign re_discard = head_valid && ctx.abort[head_beat.tag] && !re_offered;
+  assign re.valid = head_valid && !re_discard;
   assign pop = (re.valid && re.ready) || re_discard;
+  assign pop_side = {pop && read_side, pop && !read_side};
   assign re.tag = head_beat.tag;
   assign re.sc = head_beat.sc;
   assign re.symbol = head_beat.symbol;
@@ -471,10 +557,19 @@ module kt_sme
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       re_offered <= 1'b0;
-      occupancy  <= '0;
+      read_side  <= 1'b0;
+      for (int p = 0; p < Sides; p++) begin
+        occupancy[p] <= '0;
+      end
     end else begin
       re_offered <= re.valid && !re.ready;
-      occupancy  <= occupancy + ReCountW'(issue) - ReCountW'(drop) - ReCountW'(pop);
+      if (pop && head_beat.switch_side) begin
+        read_side <= !read_side;
+      end
+      occupancy[0] <= occupancy[0] + ReCountW'(issue) - ReCountW'(drop_side[0])
+          - ReCountW'(pop_side[0]);
+      occupancy[1] <= occupancy[1] + ReCountW'(issue && comp_packed) - ReCountW'(drop_side[1])
+          - ReCountW'(pop_side[1]);
     end
   end
 
@@ -556,7 +651,9 @@ module kt_sme
   end
 
   // TOKENS PER TAG
-  logic [  ReCountW-1:0] beats_held[KtTags];
+  localparam int HeldW = $clog2(Sides * ReDepth + 1);
+
+  logic [     HeldW-1:0] beats_held[KtTags];
   logic [StatCountW-1:0] stats_held[KtTags];
 
   always_ff @(posedge clk) begin
@@ -567,9 +664,10 @@ module kt_sme
       end
     end else begin
       for (int t = 0; t < KtTags; t++) begin
-        beats_held[t] <= beats_held[t] + ReCountW'(issue && comp_info.tag == KtTagW'(t))
-            - ReCountW'(drop && out_meta.tag == KtTagW'(t))
-            - ReCountW'(pop && head_beat.tag == KtTagW'(t));
+        beats_held[t] <= beats_held[t]
+            + (issue && comp_info.tag == KtTagW'(t) ? HeldW'(comp_packed) + HeldW'(1) : '0)
+            - (drop && out_meta.tag == KtTagW'(t) ? HeldW'(drop_side[1]) + HeldW'(1) : '0)
+            - HeldW'(pop && head_beat.tag == KtTagW'(t));
         stats_held[t] <= stats_held[t] + StatCountW'(stat_push && comp_info.tag == KtTagW'(t))
             - StatCountW'(stat_pop && stat_head.tag == KtTagW'(t));
       end
@@ -588,6 +686,6 @@ module kt_sme
   end
 
   logic unused_inputs;
-  assign unused_inputs = ^{mat.slot, re_fifo_ready, re_fifo_count, stat_fifo_count};
+  assign unused_inputs = ^{mat.slot, fifo_ready, fifo_count[0], fifo_count[1], stat_fifo_count};
 
 endmodule

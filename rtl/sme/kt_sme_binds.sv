@@ -28,15 +28,19 @@ bind kt_sme kt_sme_chk #(
     .stat_valid(stat.valid),
     .stat_ready(stat.ready),
     .stat_stat(stat.stat),
-    .occupancy(occupancy),
+    .occupancy_even(occupancy[0]),
+    .occupancy_odd(occupancy[1]),
     .push(push),
-    .re_fifo_ready(re_fifo_ready),
-    .re_fifo_count(re_fifo_count),
+    .push_odd(push_side[1]),
+    .fifo_ready(fifo_ready),
+    .fifo_count_even(fifo_count[0]),
+    .fifo_count_odd(fifo_count[1]),
     .stat_push(stat_push),
     .stat_room(stat_room),
     .gain_valid(gain_valid),
     .gain_sel(gain_sel),
     .pipe_valid(pipe_valid),
+    .pipe_packed(pipe_packed),
     .pipe_sel(pipe_sel),
     .re_discard(re_discard),
     .stat_discard(stat_discard),
@@ -67,4 +71,18 @@ bind kt_sme_step kt_sme_step_chk u_sme_step_chk (
     .buf_busy          (buf_busy),
     .compute_active    (seq_state != SeqIdle),
     .z_write_to_compute(u_load.pass_write && u_load.write_sel == comp_slot)
+);
+
+// Checker bind for the shared product array.
+bind kt_sme_top kt_sme_top_chk u_sme_top_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .eq_issue  (eq_issue),
+    .eq_yield  (eq_yield),
+    .eq_slot   (eq_slot),
+    .eq_split  (eq_split),
+    .step_want (step_want),
+    .step_grant(step_grant),
+    .step_split(step_split),
+    .step_busy (|u_sme_step.slot_full)
 );

@@ -1,3 +1,4 @@
 rtl/sme/kt_sme_chk.sv
 rtl/sme/kt_sme_step_chk.sv
+rtl/sme/kt_sme_top_chk.sv
 rtl/sme/kt_sme_binds.sv

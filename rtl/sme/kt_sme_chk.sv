@@ -32,15 +32,19 @@ module kt_sme_chk
     input logic                             stat_valid,
     input logic                             stat_ready,
     input kt_sc_stat_t                      stat_stat,
-    input logic        [      ReCountW-1:0] occupancy,
+    input logic        [      ReCountW-1:0] occupancy_even,
+    input logic        [      ReCountW-1:0] occupancy_odd,
     input logic                             push,
-    input logic                             re_fifo_ready,
-    input logic        [      ReCountW-1:0] re_fifo_count,
+    input logic                             push_odd,
+    input logic        [               1:0] fifo_ready,
+    input logic        [      ReCountW-1:0] fifo_count_even,
+    input logic        [      ReCountW-1:0] fifo_count_odd,
     input logic                             stat_push,
     input logic                             stat_room,
     input logic                             gain_valid,
     input logic                             gain_sel,
     input logic        [        Stages-1:0] pipe_valid,
+    input logic        [        Stages-1:0] pipe_packed,
     input logic        [        Stages-1:0] pipe_sel,
     input logic                             re_discard,
     input logic                             stat_discard,
@@ -115,16 +119,26 @@ module kt_sme_chk
 
   // CREDIT AND FIFOS
   a_occupancy_range :
-  assert property (occupancy <= ReCountW'(RE_DEPTH));
+  assert property (occupancy_even <= ReCountW'(RE_DEPTH) && occupancy_odd <= ReCountW'(RE_DEPTH));
 
   // Every issued beat is counted from issue until it is dropped or leaves the FIFO, so the count
   // must equal the beats in the lanes plus those in the FIFO. The range check alone misses a count
-  // that drifts upwards, which only lowers the issue rate.
+  // that drifts upwards, which only lowers the issue rate. A packed issue carries a beat of each
+  // side.
   a_occupancy_exact :
-  assert property (int'(occupancy) == $countones(pipe_valid) + int'(re_fifo_count));
+  assert property (int'(occupancy_even) == $countones(pipe_valid) + int'(fifo_count_even));
+
+  a_occupancy_odd_exact :
+  assert property (int'(occupancy_odd) == $countones(pipe_packed) + int'(fifo_count_odd));
+
+  a_packed_valid :
+  assert property ((pipe_packed & ~pipe_valid) == '0);
 
   a_push_has_room :
-  assert property (push |-> re_fifo_ready);
+  assert property (push |-> fifo_ready[0]);
+
+  a_push_odd_has_room :
+  assert property (push_odd |-> push && fifo_ready[1]);
 
   a_stat_has_room :
   assert property (stat_push |-> stat_room);
@@ -181,7 +195,10 @@ module kt_sme_chk
   cover property (stat_valid && !stat_ready);
 
   c_credit_full :
-  cover property (occupancy == ReCountW'(RE_DEPTH));
+  cover property (occupancy_even == ReCountW'(RE_DEPTH));
+
+  c_packed_credit_full :
+  cover property (occupancy_odd == ReCountW'(RE_DEPTH));
 
   c_input_stalled :
   cover property (mat_valid && !mat_ready);

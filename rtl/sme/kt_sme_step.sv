@@ -7,7 +7,16 @@ module kt_sme_step
     input logic          rst_n,
           kt_ctx_if.user ctx,
           kt_step_if.dst req,
-          kt_mat_if.src  rsp
+          kt_mat_if.src  rsp,
+
+    // shared product array
+    output logic                            mac_want,
+    input  logic                            mac_grant,
+    output kt_row_t        [ArrayLanes-1:0] mac_a,
+    output kt_row_t        [ArrayLanes-1:0] mac_b,
+    output logic                            mac_split,
+    input  kt_cdot_t       [ArrayLanes-1:0] mac_sum,
+    input  kt_cdot_t       [ArrayLanes-1:0] mac_high
 );
 
   localparam int Layers = KtMaxLayers;
@@ -143,14 +152,16 @@ module kt_sme_step
     group_t plan;
     logic [CountW-1:0] r;
     logic [CountW-1:0] c;
+    logic split;
     plan = '0;
     plan.first = row == '0 && col == '0;
+    split = layers <= 5'(SplitLayers);
     r = row;
     c = col;
     for (int l = 0; l < Lanes; l++) begin
       plan.row[l] = r[KtLayerW-1:0];
       plan.col[l] = c[KtLayerW-1:0];
-      plan.ok[l] = r < CountW'(layers);
+      plan.ok[l] = r < CountW'(layers) && (split || l < ArrayLanes);
       if (plan.ok[l]) begin
         plan.need_row = r;
         if (c + 1'b1 == CountW'(layers)) begin
@@ -179,8 +190,10 @@ module kt_sme_step
   assign lane_ok = group.ok;
   assign need_row = group.need_row;
   assign group_last = group.last;
-  assign issue = seq_state == SeqResidual
+  // The array serves the equalization too, so a group waits for its grant.
+  assign mac_want = seq_state == SeqResidual
       || (seq_state == SeqTerm && (term != KtTermsW'(1) || need_row < rows_done));
+  assign issue = mac_want && mac_grant;
   assign release_valid = seq_state == SeqTerm && issue && group_last && term == comp_terms;
   assign release_slot = comp_slot;
 
@@ -206,11 +219,13 @@ module kt_sme_step
           end
         end
         SeqResidual: begin
-          group <= plan_group(group.next_row, group.next_col, comp_layers, 1'b1);
-          if (group_last) begin
-            seq_state <= SeqTerm;
-            group <= plan_group('0, '0, comp_layers, 1'b0);
-            term <= KtTermsW'(1);
+          if (issue) begin
+            group <= plan_group(group.next_row, group.next_col, comp_layers, 1'b1);
+            if (group_last) begin
+              seq_state <= SeqTerm;
+              group <= plan_group('0, '0, comp_layers, 1'b0);
+              term <= KtTermsW'(1);
+            end
           end
         end
         SeqTerm: begin
@@ -253,18 +268,20 @@ module kt_sme_step
 
   // OPERANDS
   // Entries at and above U are zero on both sides of every dot product,
-  // so rows left from an earlier request never count.
-  // a is registered four times, so that each bit of a drives one product
-  // of the dot product lane.
-  (* keep *) kt_row_t op_a[Lanes][4];
-  kt_row_t op_b[Lanes];
+  // so rows left from an earlier request never count. The array registers
+  // the operands. Up to U = 8 every array lane takes two entries, one in
+  // each half of its terms.
   meta_t meta[DotLatency+1];
   logic meta_valid[DotLatency+1];
   logic [Layers-1:0] layer_mask;
   logic signed [ExpW-1:0] term_shift;
   kt_step_slot_t comp_slot_info;
+  kt_row_t entry_a[Lanes];
+  kt_row_t entry_b[Lanes];
+  logic comp_split;
 
   assign comp_slot_info = slot_info[comp_slot];
+  assign comp_split = comp_layers <= 5'(SplitLayers);
 
   always_comb begin
     for (int k = 0; k < Layers; k++) begin
@@ -280,7 +297,7 @@ module kt_sme_step
     end
   end
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int l = 0; l < Lanes; l++) begin
       for (int k = 0; k < Layers; k++) begin
         kt_cm18_t a_value;
@@ -292,13 +309,25 @@ module kt_sme_step
           a_value = r_mat[lane_row[l]][k];
           b_value = (term == KtTermsW'(1)) ? z_mat[comp_slot][k][lane_col[l]] : w_mat[k][lane_col[l]];
         end
-        for (int c = 0; c < 4; c++) begin
-          op_a[l][c][k] <= layer_mask[k] ? a_value : '0;
-        end
-        op_b[l][k] <= layer_mask[k] ? b_value : '0;
+        entry_a[l][k] = layer_mask[k] ? a_value : '0;
+        entry_b[l][k] = layer_mask[k] ? b_value : '0;
       end
     end
   end
+
+  always_comb begin
+    for (int p = 0; p < ArrayLanes; p++) begin
+      if (comp_split) begin
+        mac_a[p] = {entry_a[2*p+1][SplitLayers-1:0], entry_a[2*p][SplitLayers-1:0]};
+        mac_b[p] = {entry_b[2*p+1][SplitLayers-1:0], entry_b[2*p][SplitLayers-1:0]};
+      end else begin
+        mac_a[p] = entry_a[p];
+        mac_b[p] = entry_b[p];
+      end
+    end
+  end
+
+  assign mac_split = comp_split;
 
   always_ff @(posedge clk) begin
     meta[0].valid <= issue;
@@ -337,14 +366,18 @@ module kt_sme_step
 
   // DOT PRODUCTS
   kt_cdot_t dot_sum[Lanes];
+  logic dot_split;
 
-  for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    kt_sme_step_dot u_dot (
-        .clk(clk),
-        .a  (op_a[l]),
-        .b  (op_b[l]),
-        .sum(dot_sum[l])
-    );
+  assign dot_split = meta[DotLatency].layers <= 5'(SplitLayers);
+
+  always_comb begin
+    for (int l = 0; l < Lanes; l++) begin
+      if (dot_split) begin
+        dot_sum[l] = l[0] ? mac_high[l/2] : mac_sum[l/2];
+      end else begin
+        dot_sum[l] = (l < ArrayLanes) ? mac_sum[l] : '0;
+      end
+    end
   end
 
   // Z TERM OF P

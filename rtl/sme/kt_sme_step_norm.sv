@@ -148,7 +148,7 @@ module kt_sme_step_norm
   // STAGE 5 GROUP SUM
   logic valid4;
   carry_t carry4;
-  logic [NormW+1:0] group4;
+  logic [NormW+2:0] group4;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -158,10 +158,19 @@ module kt_sme_step_norm
     end
   end
 
+  // Terms are at most 2^32, so eight of them fit NormW + 3 bits.
+  function automatic logic [NormW+2:0] group_sum(logic [NormW-1:0] terms[Lanes]);
+    logic [NormW+2:0] total;
+    total = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      total = total + (NormW + 3)'(terms[l]);
+    end
+    return total;
+  endfunction
+
   always_ff @(posedge clk) begin
     carry4 <= carry3b;
-    group4 <= ((NormW + 2)'(weighted3[0]) + (NormW + 2)'(weighted3[1]))
-        + ((NormW + 2)'(weighted3[2]) + (NormW + 2)'(weighted3[3]));
+    group4 <= group_sum(weighted3);
   end
 
   // STAGE 6 NORM

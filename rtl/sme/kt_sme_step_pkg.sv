@@ -3,7 +3,9 @@ package kt_sme_step_pkg;
   import kt_pkg::*;
 
   // SIZES
-  localparam int StepLanes = 4;  // dot products per cycle
+  localparam int ArrayLanes = 4;  // lanes of the shared product array
+  localparam int StepLanes = 2 * ArrayLanes;  // entries per group, all of them up to U = 8
+  localparam int SplitLayers = KtMaxLayers / 2;  // a lane splits in two dot products up to here
   localparam int DotLatency = 4;  // operands to exact sum
   localparam int DotW = 41;  // exact sum of 16 complex 18-bit products
   localparam int PW = 56;  // P_ij of a Neumann term

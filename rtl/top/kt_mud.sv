@@ -311,14 +311,6 @@ module kt_mud
       .busy_tag (busy_sched)
   );
 
-  kt_sme_step u_sme_step (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .ctx  (ctx_link.user),
-      .req  (step_req.dst),
-      .rsp  (step_rsp.src)
-  );
-
   kt_chol u_chol (
       .clk  (clk),
       .rst_n(rst_n),
@@ -326,13 +318,15 @@ module kt_mud
       .rsp  (chol_rsp.src)
   );
 
-  kt_sme u_sme (
+  kt_sme_top u_sme (
       .clk     (clk),
       .rst_n   (rst_n),
       .ctx     (ctx_link.user),
       .mat     (sme_link.dst),
       .re      (re_link.src),
       .stat    (stat_link.src),
+      .step_req(step_req.dst),
+      .step_rsp(step_rsp.src),
       .busy_tag(busy_sme)
   );
 

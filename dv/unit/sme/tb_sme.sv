@@ -1,4 +1,4 @@
-// Testbench of kt_sme against a reference written from the arithmetic note.
+// Testbench of the equalization stream of kt_sme_top against a reference written from the arithmetic note.
 module tb_sme;
   import kt_pkg::*;
 `include "kt_model_dpi.svh"
@@ -31,15 +31,36 @@ module tb_sme;
   kt_re_if re ();
   kt_stat_if stat ();
 
-  kt_sme u_dut (
+  kt_step_if step_req ();
+  kt_mat_if #(.InfoT(kt_step_rsp_t)) step_rsp ();
+
+  // The step stream is idle here, tb_sme_step drives it.
+  kt_sme_top u_dut (
       .clk     (clk),
       .rst_n   (rst_n),
       .ctx     (ctx.user),
       .mat     (mat.dst),
       .re      (re.src),
       .stat    (stat.src),
+      .step_req(step_req.dst),
+      .step_rsp(step_rsp.src),
       .busy_tag(busy_tag)
   );
+
+  assign step_req.valid = 1'b0;
+  assign step_req.info = '0;
+  assign step_req.slot = '0;
+  assign step_req.base = 1'b0;
+  assign step_req.row = '0;
+  assign step_req.last = 1'b0;
+  assign step_req.data = '0;
+  assign step_rsp.ready = 1'b1;
+
+  always @(posedge clk) begin
+    if (rst_n && step_rsp.valid) begin
+      $fatal(1, "sme: step response without a request");
+    end
+  end
 
   // REFERENCE ARITHMETIC
   function automatic int nbits(longint value);

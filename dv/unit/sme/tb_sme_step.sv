@@ -1,4 +1,4 @@
-// Testbench of the step engine against the bit-true model.
+// Testbench of the step stream of kt_sme_top against the bit-true model.
 module tb_sme_step;
   import kt_pkg::*;
 `include "kt_model_dpi.svh"
@@ -28,15 +28,29 @@ module tb_sme_step;
   kt_step_if req ();
   kt_mat_if #(.InfoT(kt_step_rsp_t)) rsp ();
 
-  kt_sme_step u_dut (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .ctx  (ctx.user),
-      .req  (req.dst),
-      .rsp  (rsp.src)
+  kt_mat_if #(.InfoT(kt_eq_info_t)) mat ();
+  kt_re_if re ();
+  kt_stat_if stat ();
+  logic [KtTags-1:0] busy_tag;
+
+  // The equalization stream is idle here, tb_sme drives it.
+  kt_sme_top u_dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .ctx     (ctx.user),
+      .mat     (mat.dst),
+      .re      (re.src),
+      .stat    (stat.src),
+      .step_req(req.dst),
+      .step_rsp(rsp.src),
+      .busy_tag(busy_tag)
   );
 
   assign rsp.ready = 1'b1;
+  assign re.ready = 1'b1;
+  assign stat.ready = 1'b1;
+  assign ctx.abort = '0;
+  assign ctx.valid = '1;
 
   // CASES
   typedef enum int {
@@ -432,6 +446,149 @@ module tb_sme_step;
     end
   endtask
 
+  // EQUALIZATION LOAD
+  // The rate cases run subcarriers with random rows through the equalization stream beside the
+  // steps, as the scheduler does. Their beats and records are checked for order and count here,
+  // and tb_sme checks their values.
+  int eq_sent = 0;
+  int eq_layers = 1;
+  int eq_beat = 0;  // beat within the subcarrier on the link
+  int eq_done = 0;  // subcarriers whose last beat has left
+  int eq_records = 0;
+  int eq_done_cycle[int];
+
+  initial begin
+    mat.valid = 1'b0;
+    mat.info = '0;
+    mat.slot = '0;
+    mat.is_mf = 1'b0;
+    mat.row = '0;
+    mat.last = 1'b0;
+    mat.data = '0;
+  end
+
+  task automatic eq_send(input int layers, input int count);
+    for (int n = 0; n < count; n++) begin
+      kt_eq_info_t info;
+      info = '0;
+      info.gram.flags.sc = KtScW'(eq_sent);
+      info.gram.flags.layers = 5'(layers);
+      info.gram.flags.job_last = 1'b0;
+      for (int l = 0; l < 16; l++) begin
+        info.gram.noise[l] = KtNoiseW'($urandom);
+        info.gram.noise_exp[l] = KtShiftW'($urandom_range(8));
+      end
+      info.inv_exp = KtShiftW'($urandom_range(8));
+      for (int r = 0; r < layers + KtSymbols; r++) begin
+        @(negedge clk);
+        mat.valid = 1'b1;
+        mat.info = info;
+        mat.is_mf = r >= layers;
+        mat.row = KtLayerW'(r >= layers ? r - layers : r);
+        mat.last = r == layers + KtSymbols - 1;
+        for (int j = 0; j < 16; j++) begin
+          mat.data[j].i = KtMantW'($urandom);
+          mat.data[j].q = KtMantW'($urandom);
+        end
+        while (!mat.ready) @(negedge clk);
+        @(posedge clk);
+        mat.valid <= 1'b0;
+      end
+      eq_sent++;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && re.valid) begin
+      int groups;
+      groups = (eq_layers + 3) / 4;
+      if (eq_done >= eq_sent) $fatal(1, "sme_step: equalized beat without a subcarrier");
+      if (int'(re.sc) != eq_done % 4096 || int'(re.symbol) != eq_beat / groups
+          || int'(re.lane[0].layer) != 4 * (eq_beat % groups) || !re.lane[0].valid) begin
+        $fatal(1, "sme_step: beat sc %0d symbol %0d layer %0d, expected sc %0d beat %0d", re.sc,
+               re.symbol, re.lane[0].layer, eq_done % 4096, eq_beat);
+      end
+      for (int k = 0; k < KtLanesPerBeat; k++) begin
+        if (re.lane[k].valid != (4 * (eq_beat % groups) + k < eq_layers)) begin
+          $fatal(1, "sme_step: beat of subcarrier %0d with lane %0d valid %0d", eq_done, k,
+                 re.lane[k].valid);
+        end
+      end
+      eq_beat++;
+      if (eq_beat == KtSymbols * groups) begin
+        eq_done_cycle[eq_done] = cycle;
+        eq_done++;
+        eq_beat = 0;
+        last_progress = cycle;
+      end
+    end
+    if (rst_n && stat.valid) begin
+      if (int'(stat.stat.sc) != eq_records % 4096) begin
+        $fatal(1, "sme_step: record of subcarrier %0d, expected %0d", stat.stat.sc, eq_records);
+      end
+      eq_records++;
+    end
+  end
+
+  task automatic eq_drain();
+    int start;
+    start = cycle;
+    while (eq_done < eq_sent || eq_records < eq_sent) begin
+      @(posedge clk);
+      if (cycle - start > StallCycles * 4) begin
+        $fatal(1, "sme_step: %0d of %0d subcarriers equalized", eq_done, eq_sent);
+      end
+    end
+  endtask
+
+  // Groups of twelve subcarriers, each equalized and, but for one base in adaptive mode, stepped,
+  // with every input valid and every output ready. The rate runs from the end of the first group
+  // to the end of the last, a group ending when its last beat and its last response have left.
+  task automatic measure_joint(input int antennas, input int layers, input int mode,
+                               input int terms, output real per_subcarrier);
+    localparam int Groups = 6;
+    case_t cases[$];
+    int group_step_id[Groups];
+    int eq_first;
+    int group_end[Groups];
+    drain();
+    eq_drain();
+    valid_percent = 100;
+    eq_layers = layers;
+    eq_first = eq_sent;
+    set_context(0, antennas, 65535, 0, 0, mode);
+    for (int g = 0; g < Groups; g++) begin
+      group_step_id[g] = -1;
+      for (int n = 0; n < 12; n++) begin
+        case_t c;
+        if (mode == 0 || (mode == 1 && n == 0)) continue;
+        make_case(0, antennas, 65535, 0, 0, mode, layers, c);
+        c.terms = terms;
+        expect_step(c);
+        cases.push_back(c);
+        group_step_id[g] = c.id;
+      end
+    end
+    last_progress = cycle;
+    fork
+      eq_send(layers, 12 * Groups);
+      foreach (cases[n]) send(cases[n]);
+    join
+    drain();
+    eq_drain();
+    for (int g = 0; g < Groups; g++) begin
+      group_end[g] = eq_done_cycle[eq_first+12*g+11];
+      if (group_step_id[g] >= 0 && response_cycle[group_step_id[g]] > group_end[g]) begin
+        group_end[g] = response_cycle[group_step_id[g]];
+      end
+    end
+    per_subcarrier = real'(group_end[Groups-1] - group_end[0]) / real'(12 * (Groups - 1));
+    $display("sme_step: B = %0d, U = %0d, %s: %.2f cycles per subcarrier with equalization and steps",
+             antennas, layers, mode == 0 ? "exact" : mode == 1 ? "adaptive, S = 12" :
+             $sformatf("approximate, K = %0d", terms), per_subcarrier);
+    valid_percent = 70;
+  endtask
+
   // RATE
   task automatic measure_rate(input int antennas, input int layers, input int mode, input int terms,
                               input real limit, input bit enforce);
@@ -492,6 +649,18 @@ module tb_sme_step;
     measure_rate(64, 8, 1, 1, 33.0, 1'b1);
     measure_rate(64, 16, 1, 1, 0.0, 1'b0);
     measure_rate(64, 8, 2, 3, 0.0, 1'b0);
+
+    // Both streams on the shared array. At (64, 8) adaptive mode must keep pace with the Gram
+    // array.
+    for (int u = 8; u <= 16; u += 8) begin
+      real rate;
+      measure_joint(64, u, 0, 1, rate);
+      measure_joint(64, u, 1, 1, rate);
+      if (u == 8 && rate > 33.0) begin
+        $fatal(1, "sme_step: adaptive mode at U = 8 takes %.2f cycles per subcarrier, limit 33", rate);
+      end
+      for (int k = 1; k <= 3; k++) measure_joint(64, u, 2, k, rate);
+    end
 
     $display("sme_step: adaptive %0d passed, %0d failed; approximate %0d passed, %0d failed",
              passes[1], fails[1], passes[2], fails[2]);
