@@ -53,10 +53,12 @@ Units
      - subcarrier window, base points, step and Cholesky dispatch with result space reserved, promotion, in-order feed of the small-matrix engine
    * - ``kt_chol``
      - factorization, reciprocal square root, inversion of L and explicit inverse, loading and retry, subcarriers interleaved
+   * - ``kt_sme_top``
+     - small-matrix engine: the equalization and step streams on one shared array of 64 complex MACs
    * - ``kt_sme``
-     - equalization, gain, SINR and LLR scale per layer, fault entry per subcarrier
+     - equalization stream of the small-matrix engine: equalization, gain, SINR and LLR scale per layer, fault entry per subcarrier
    * - ``kt_sme_step``
-     - step engine of the small-matrix engine: initial inverse from a base or an initializer, residual, weighted norm and test, Neumann terms
+     - step stream of the small-matrix engine: initial inverse from a base or an initializer, residual, weighted norm and test, Neumann terms
    * - ``kt_demap``
      - max-log LLRs with NR Gray mapping, rounding, saturation and erasure
    * - ``kt_pack``
@@ -272,15 +274,85 @@ A chained step starts ``MacLatency`` plus one plus the tail latency after its pr
 Small-matrix engine and demapper
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The small-matrix engine runs a free pipeline with credit-based input and an output FIFO. One output beat carries one symbol of four layers, so a subcarrier takes 12 ceil(U/4) cycles on the output. The per-layer gain takes the operands of each X row from a register, not from the scheduler's FIFO output. It writes rho and the symbol shift one cycle ahead of mu, scale and LLR shift, and that earlier write releases the buffer for its first beat, so U = 1 still takes 13 cycles per subcarrier. Each lane registers two copies of the X row and of the Y column ahead of its products, so that every operand bit drives one product, and a beat reads mu, scale and shift seven cycles after its issue. The Y RAM is addressed by buffer and symbol, 16 rows per buffer, so no adder sits between the link and the RAM. The demapper is fully pipelined at one beat per cycle, and selects the nearest levels by comparisons against mu-scaled thresholds. Each of its three partial products per LLR is formed from two register copies of the distance, one per half of the weight, and the two halves are added in the same stage.
+The small-matrix engine ``kt_sme_top`` holds two streams, equalization (``kt_sme``) and Neumann steps (``kt_sme_step``), and one product array for both. The array has four lanes (``kt_sme_dot``), each an exact 16-term complex dot product of 18-bit operands, so it performs 64 complex MACs per cycle. A lane registers its operands (four copies of a and one of b, so that every operand bit drives one partial product), splits each product at bit 9 of b and returns its sum four cycles later. With ``split`` set it returns terms 7:0 and 15:8 as two sums, so at U <= 8 every lane serves two dot products of eight terms. Sums are exact, so the streams apply the roundings of ``doc/arithmetic.rst`` to the same values as before the array was shared.
 
-The step engine ``kt_sme_step`` is a second inverse producer inside the small-matrix engine, beside the Cholesky engine. It has its own four lanes of 16-term complex dot products, because the equalization lanes are busy 24 of every 33 cycles at (64, 8) and a step needs about 800 complex MACs. It works in three overlapped stages:
+The array takes one stream per cycle:
+
+- An equalization issue reads the X and Y RAMs and holds the array in the next cycle, when the read data arrive.
+- A step group is issued from the step engine's registers straight into the array, in any cycle that the equalization does not hold.
+- A step group that is refused makes the equalization yield in the same cycle, so the step owns the following cycle. When both streams want the array they alternate, and each waits at most one cycle. ``kt_sme_top_chk`` asserts both bounds.
+
+Products per cycle, at U <= 8 and above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Work
+     - U <= 8
+     - U > 8
+   * - Equalization, one issue
+     - layers 4g to 4g+3 of symbols s and s+1 (two beats)
+     - layers 4g to 4g+3 of symbol s (one beat)
+   * - Step, one group
+     - eight entries of T or of the upper triangle of P
+     - four entries
+   * - Array cycles per subcarrier, equalization
+     - 6 ceil(U/4)
+     - 12 ceil(U/4)
+   * - Array cycles per step, adaptive mode
+     - ceil(U^2/8) + ceil(U(U+1)/16)
+     - ceil(U^2/4) + ceil(U(U+1)/8)
+
+The demapper takes one beat per cycle, so the equalization of a subcarrier takes 12 ceil(U/4) cycles on its output, and at U <= 8 it leaves the array free in half of them.
+
+Equalization
+^^^^^^^^^^^^
+
+The equalization stream runs a free pipeline with credit-based input and an output buffer. The X RAM has four banks, bank k holding rows 4g + k of both subcarrier buffers, so one read gives the four rows of an issue. The Y rows of even and odd symbols sit in two RAMs addressed by buffer and symbol pair, so a packed issue reads symbols s and s+1 in one cycle. At U <= 8 the X row takes both halves of a lane's a operand and the two Y rows one half each of b. Each lane sum goes through its own rounding (``kt_sme_round``), and a beat reads mu, scale and shift seven cycles after its issue.
+
+The output buffer has two sides of 16 beats. Side 0 takes every beat of an unpacked issue and the even symbol of a packed one, side 1 the odd symbol. The link reads side 0 until a beat that ends a symbol of a packed issue and then the same groups from side 1, so beats leave in subcarrier, symbol and group order. An issue needs a credit on each side it writes, so the lanes never stall, and they run ahead of the demapper while the step stream takes the other cycles. The per-layer gain takes the operands of each X row from a register, not from the scheduler's FIFO output. It writes rho and the symbol shift one cycle ahead of mu, scale and LLR shift, and that earlier write releases the buffer for its first beat, so U = 1 still takes 13 cycles per subcarrier. The gain keeps its own multipliers and does not use the array.
+
+The demapper is fully pipelined at one beat per cycle, and selects the nearest levels by comparisons against mu-scaled thresholds. Each of its three partial products per LLR is formed from two register copies of the distance, one per half of the weight, and the two halves are added in the same stage.
+
+Steps
+^^^^^
+
+The step stream is a second inverse producer beside the Cholesky engine. It works in three overlapped stages:
 
 - Intake (``kt_sme_step_load``) has two request slots. A' is stored in both triangles. In adaptive mode the base rows land in place and, once Lz is known, a pass of one row per cycle turns them into Z. In approximate mode ``kt_sme_step_init`` forms the weighted row norms, the reciprocals and alpha, and the pass writes the diagonal. The pass takes three stages per row: the shift amounts, the shifts with the saturation, and the rounding increments with the writes. Intake moves on to the other slot after the first stage of the last row and marks the slot full at the second. The last row of Z lands a cycle later, and compute reads the first row of Z two cycles after the slot is full. The initializer registers each row of A' ahead of its squares, sums the 16 terms of a row norm in carry-save form and resolves the sum in two half-width stages. F is accumulated in two halves with the carry between them registered. The bit counts and normalizations of S_i and F each take a stage of their own ahead of the reciprocal. The operands of each entry product are selected a stage ahead of it, and the product is split at bit 9 of the reciprocal into two halves, which are added in the next stage. For alpha^opt the factor U is applied to gF once per request, before the first entry.
-- Compute issues four entries per cycle: every entry of T, then the upper triangle of P for each Neumann term. The group of four entries in issue is held in registers and the next group is planned from it. An entry of P in row i issues once row i of R' is written, so the two phases overlap. Between terms the rounded P is copied into W. Each dot-product lane takes its first operand from four register copies, so that every bit drives one multiplier. T is shifted with its rounding bit kept apart, so I - T is formed and saturated on 21 bits. The Z term of P is shifted beside the last stage of the dot products, and P is added in two half-width stages, with the rounding bit of Z as the carry into the low half. P is written a cycle after R', each half of each buffer from a register copy of its own. The bit count of a group of P is that of the OR of its folded components. In the test every 16 x 16 partial product of the residual powers has operand registers of its own. The weighted norm (``kt_sme_step_norm``) and the test (``kt_sme_step_test``) are fully pipelined.
+- Compute issues a group of entries into the array whenever it is granted: every entry of T, then the upper triangle of P for each Neumann term. A group holds eight entries at U <= 8, entry 2l and 2l+1 in the two halves of lane l, and four entries above. The group in issue is held in registers and the next group is planned from it. An entry of P in row i issues once row i of R' is written, so the two phases overlap. Between terms the rounded P is copied into W. T is shifted with its rounding bit kept apart, so I - T is formed and saturated on 21 bits. The Z term of P is shifted beside the last stage of the dot products, and P is added in two half-width stages, with the rounding bit of Z as the carry into the low half. P is written a cycle after R', each half of each buffer from a register copy of its own. The bit count of a group of P is that of the OR of its folded components. In the test every 16 x 16 partial product of the residual powers has operand registers of its own. The weighted norm (``kt_sme_step_norm``) sums the eight weighted terms of a group, all non-negative, so its saturating sum is the same in any grouping. The norm and the test (``kt_sme_step_test``) are fully pipelined.
 - Output reads one of two P buffers and rounds one full Hermitian row per cycle, so the rows of one request leave while the next one is computed. A row is rounded in two stages, the shift and the saturation first and an 18-bit increment second. The rounding bit of a conjugated entry enters the increment inverted, so the negation needs no carry of its own. The copy of P into W is rounded the same way. Responses leave in request order and the link has no back-pressure.
 
-R', W, P and both slots of A' and Z are flop arrays of 16 x 16 entries, about 113 kbit in all. The engine takes 26.8 cycles per request at (64, 8) in adaptive mode, 99.4 at (64, 16) and 82.2 at (64, 8) in approximate mode with K = 3. A lone request takes 78, 163 and 165 cycles from its first row to its last response row (``make test-sme_step``).
+A request is computed only when one of the two P buffers is free, so its result always has room, and the scheduler sends a request only with room in its inverse store. R', W, P and both slots of A' and Z are still flop arrays of 16 x 16 entries, about 113 kbit in all, read by row and by column in any order.
+
+Rates
+^^^^^
+
+``make test-sme_step`` measures the engine with both streams busy, every input valid and every output ready, in groups of twelve subcarriers as the scheduler sends them: twelve equalized subcarriers per group, with eleven steps in adaptive mode (S = 12, every step passing) and twelve in approximate mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - (64, 8), cycles per subcarrier
+     - (64, 16), cycles per subcarrier
+   * - exact
+     - 24.0
+     - 48.0
+   * - adaptive, S = 12
+     - 24.7
+     - 129.4
+   * - approximate, K = 1
+     - 63.0
+     - 135.3
+   * - approximate, K = 2
+     - 62.9
+     - 180.3
+   * - approximate, K = 3
+     - 66.6
+     - 230.5
+
+At (64, 8) adaptive mode keeps pace with the Gram array's 33 cycles per subcarrier, and the test fails above that. The step stream alone takes 27.0 cycles per request at (64, 8) in adaptive mode, where intake is the limit, 98.6 at (64, 16) and 64.2 at (64, 8) in approximate mode with K = 3. A lone request takes 70, 178 and 147 cycles from its first row to its last response row. In approximate mode the initializer and the two request slots, not the array, set the rate.
 
 Packer
 ~~~~~~
