@@ -274,7 +274,7 @@ A chained step starts ``MacLatency`` plus one plus the tail latency after its pr
 Small-matrix engine and demapper
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The small-matrix engine ``kt_sme_top`` holds two streams, equalization (``kt_sme``) and Neumann steps (``kt_sme_step``), and one product array for both. The array has four lanes (``kt_sme_dot``), each an exact 16-term complex dot product of 18-bit operands, so it performs 64 complex MACs per cycle. A lane registers its operands (four copies of a and one of b, so that every operand bit drives one partial product), splits each product at bit 9 of b and returns its sum four cycles later. With ``split`` set it returns terms 7:0 and 15:8 as two sums, so at U <= 8 every lane serves two dot products of eight terms. Sums are exact, so the streams apply the roundings of ``doc/arithmetic.rst`` to the same values as before the array was shared.
+The small-matrix engine ``kt_sme_top`` holds two streams, equalization (``kt_sme``) and Neumann steps (``kt_sme_step``), and one product array for both. The array has four lanes (``kt_sme_dot``), each an exact 16-term complex dot product of 18-bit operands, so it performs 64 complex MACs per cycle. A lane registers its operands (four copies of a and one of b, so that every operand bit drives one partial product), splits each product at bit 9 of b and returns its sum four cycles later. With ``split`` set it returns terms 7:0 and 15:8 as two sums, so at U <= 8 every lane serves two dot products of eight terms. Sums are exact, so each stream applies the roundings of ``doc/arithmetic.rst`` to exactly the values that it specifies, whatever the split and the order of the terms.
 
 The array takes one stream per cycle:
 
