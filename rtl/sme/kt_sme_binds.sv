@@ -70,7 +70,15 @@ bind kt_sme_step kt_sme_step_chk u_sme_step_chk (
     .slot_full         (slot_full),
     .buf_busy          (buf_busy),
     .compute_active    (seq_state != SeqIdle),
-    .z_write_to_compute(u_load.pass_write && u_load.write_sel == comp_slot)
+    .z_write_to_compute(u_load.pass_write && u_load.write_sel == comp_slot),
+    .norm_in_valid     (valid2 && meta2.residual),
+    .norm_sum_valid    (u_norm.valid4),
+    .norm_valid        (norm_valid),
+    .norm_buffer       (norm_buffer),
+    .test_valid        (test_valid),
+    .test_buffer       (test_buffer),
+    .pass_read         (u_load.pass_read),
+    .pass_write        (u_load.pass_write)
 );
 
 // Checker bind for the shared product array.

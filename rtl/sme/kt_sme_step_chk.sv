@@ -23,10 +23,19 @@ module kt_sme_step_chk
     input logic         [              1:0] slot_full,
     input logic         [              1:0] buf_busy,
     input logic                             compute_active,  // sequencer out of idle
-    input logic                             z_write_to_compute  // pass write into the compute slot
+    input logic                             z_write_to_compute,  // pass write into the compute slot
+    input logic                             norm_in_valid,
+    input logic                             norm_sum_valid,  // group sum of the norm
+    input logic                             norm_valid,
+    input logic                             norm_buffer,
+    input logic                             test_valid,
+    input logic                             test_buffer,
+    input logic                             pass_read,  // intake pass reads a row
+    input logic                             pass_write  // and writes it two cycles later
 );
 
   localparam int Pending = 8;
+  localparam int NormSumLatency = 5;  // group in to group sum
   localparam int PendingW = $clog2(Pending);
   localparam int CountW = KtLayerW + 1;
 
@@ -137,6 +146,21 @@ module kt_sme_step_chk
       end
     end
   end
+
+  // RESIDUAL NORM AND TEST
+  // A norm or a test result belongs to a request in compute, and every
+  // group sum to a group issued into the norm.
+  a_norm_sum_from_group :
+  assert property (norm_sum_valid |-> $past(norm_in_valid, NormSumLatency));
+
+  a_norm_for_busy_buffer :
+  assert property (norm_valid |-> buf_busy[norm_buffer]);
+
+  a_test_for_busy_buffer :
+  assert property (test_valid |-> buf_busy[test_buffer]);
+
+  a_pass_write_from_read :
+  assert property (pass_write |-> $past(pass_read, 2));
 
   a_rsp_ready :
   assert property (rsp_valid |-> rsp_ready);
