@@ -39,7 +39,6 @@ module kt_sme_step
   } seq_state_e;
 
   typedef struct packed {
-    logic                                valid;
     logic [Lanes-1:0]                    ok;
     logic [Lanes-1:0][KtLayerW-1:0]      row;
     logic [Lanes-1:0][KtLayerW-1:0]      col;
@@ -330,7 +329,6 @@ module kt_sme_step
   assign mac_split = comp_split;
 
   always_ff @(posedge clk) begin
-    meta[0].valid <= issue;
     meta[0].ok <= lane_ok;
     for (int l = 0; l < Lanes; l++) begin
       meta[0].row[l] <= lane_row[l];
@@ -996,7 +994,7 @@ module kt_sme_step
 
   // fields of the shared records that some stages do not need
   logic unused_bits;
-  assign unused_bits = ^{rsp.ready, meta2, meta3, meta1.valid, comp_slot_info, out_info,
+  assign unused_bits = ^{rsp.ready, meta2, meta3, comp_slot_info, out_info,
                          buf_error[comp_buf]};
 
 endmodule
