@@ -1,4 +1,4 @@
-// Small-matrix engine: equalization, per-layer gain, SINR and LLR scale, fault entries.
+// Equalization stream of the small-matrix engine, with the per-layer gain and fault entries.
 module kt_sme
   import kt_pkg::*;
   import kt_sme_step_pkg::*;
