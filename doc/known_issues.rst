@@ -74,10 +74,14 @@ Three cover points were missed in the previous run, and each is now dealt with:
 - Mutant ``m30`` is proved equivalent: the wrong reset value of the packer's request-shown flag lasts into the first cycle after reset only. In that cycle the request register is empty by its own reset, and the flag only keeps a held request up, so ``wr.req_valid`` is unchanged, and from the next edge on the flag follows the same logic as in the design. ``make mutants-equiv`` proves ``kt_pack`` with the mutant equal to the design. The flag (``req_shown_q``) is left unpaired in the table, because it differs from the design's flag in that first cycle, and ``wr.req_valid`` is the only point left to SAT.
 - Mutant ``m34`` is proved equivalent: it widens the cast of the layer count from 6 to 7 bits in an unsigned comparison with a 6-bit index, and zero extension gives the same result at either width. ``make mutants-equiv`` proves ``kt_precoder_out`` with the mutant equal to the design.
 - Mutant ``m23`` is waived: it widens the lane array of the demapper's FIFO word from four lanes to six. The two added lanes are never written or read, because the four lanes in use keep their bit positions and the output takes them alone. The wider word moves ``kt_fifo`` from flops to its RAM path, and ``make formal`` proves the same count, ready, valid and word order at the ports of both paths (``fifo:flops``, ``fifo:ram``). The equivalence is shown by reasoning, because the two FIFO paths do not match register for register and the equivalence passes cannot pair them. With the merge, the proof of ``kt_demap`` still fails at the bits of the output's LLR lanes, whose words come from a RAM in the mutant and from flops in the design, and it ended without a result after 6 minutes under a 6 GB memory limit. It is not in ``dv/mutants/equiv.tsv``.
+- Mutant ``m50`` is waived: it gives the slot state array of ``kt_sme_step_load`` a third entry that no index reaches, so the design is unchanged. The equivalence proof of the module did not finish within 1,200 s, so the equivalence is shown by reasoning.
+- Mutant ``m67`` is proved equivalent: the rounding function returns two more bits, which the assignment drops (``dv/mutants/equiv.tsv``).
+- Mutant ``m69`` is proved equivalent: the carry-save helper builds a third word that its return value drops (``dv/mutants/equiv.tsv``).
+- Mutant ``m70`` is proved equivalent: a wider cast of one term of the upper half sum gives the same value (``dv/mutants/equiv.tsv``).
 
 Three survivors of the previous run are now killed. ``m01`` fails ``a_sum_token_issued`` in ``gram``, because a token left in the array's pipeline from its random start state leaves without having been issued. ``m03`` fails ``chol_fourstate``, which runs the ``chol_small`` configuration in the four-state simulator from reset alone. Its select reaches one bit past the context number and reads an unknown bit, which the random two-state start of the other Cholesky tests reads as zero. ``m26`` fails ``a_chan_read_in_tile`` in ``ingress``, because its extra read is for a layer pair past the tile.
 
-Rows ``m17`` and ``m22`` have left the table, because the Cholesky MAC lines that they changed were rewritten when the multiplier was split into three slices and the accumulation became carry-save. Rows ``m05``, ``m08`` and ``m15`` follow their lines into ``kt_sched_feed.sv``, where the split of the scheduler renamed the signals and kept the logic, and row ``m24`` follows its line into ``kt_dma_port_timeout``, so it plants its fault in the read and the write manager at once while only ``dma_rd`` runs against it. Five kills rest on checker assertions alone and not on output data: ``m01`` (``a_sum_token_issued``), ``m02`` (``a_occupancy_exact``, reached only when a job is aborted while beats are in the SME lanes), ``m26`` (``a_chan_read_in_tile``, because the extra read fills layers that the output sets to zero), ``m35`` (``a_write_has_source`` in the store checker, because the stray store writes seen in ``sched`` rewrite the same row) and ``m39`` (``a_core_choice``, because the reversed rotation still serves every request).
+Rows ``m17`` and ``m22`` have left the table, because the Cholesky MAC lines that they changed were rewritten when the multiplier was split into three slices and the accumulation became carry-save. Rows ``m05``, ``m08`` and ``m15`` follow their lines into ``kt_sched_feed.sv``, where the split of the scheduler renamed the signals and kept the logic, and row ``m24`` follows its line into ``kt_dma_port_timeout``, so it plants its fault in the read and the write manager at once while only ``dma_rd`` runs against it. Row ``m02`` has left the table, because the occupancy line that it changed was replaced by one count per output side of the shared-array engine, and rows ``m41`` to ``m70`` were drawn for that engine by ``dv/mutants/draw.py`` before any run. Seven kills rest on checker assertions alone and not on output data: ``m01`` (``a_sum_token_issued``), ``m44`` (``a_test_for_busy_buffer``), ``m45`` (``a_norm_sum_from_group``) and ``m47`` (``a_pass_write_from_read``), whose spurious valid right after reset is overwritten before any request uses it, ``m26`` (``a_chan_read_in_tile``, because the extra read fills layers that the output sets to zero), ``m35`` (``a_write_has_source`` in the store checker, because the stray store writes seen in ``sched`` rewrite the same row) and ``m39`` (``a_core_choice``, because the reversed rotation still serves every request).
 
 Setup slack of the synthesized netlist
 --------------------------------------
@@ -128,11 +132,11 @@ Each unit below was also synthesized alone, with the command in its row. Such a 
      - +221.5 ps
      - +52 ps
      - Products of the array lanes. The latest path of the estimate is the level-5 adder of the antenna tree.
-   * - Small-matrix engine, ``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``
+   * - Small-matrix engine, ``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``, on the equalization engine alone before equalization and steps shared one array (not run since)
      - +97.5 ps
      - +54 ps
      - The product of the noise term and the diagonal in the gain unit, which is shifted in the same stage. It is the latest path of the estimate too. The product has no stage of its own, because the early output of the gain, which releases a buffer at U = 1, would come a cycle later. The effect on the rate at U = 1 is read from the design and has not been simulated.
-   * - Step engine, ``make synth TOP=kt_sme_step_flat RTL_F=syn/kt_sme_step_flat.f``
+   * - Step engine, synthesized alone behind a wrapper that the shared array has since removed
      - +83.5 ps
      - +106 ps
      - Sum of the three chunk products of a term of F in the initializer, shifted by 2 (17 - qa_i).
@@ -228,7 +232,7 @@ The layouts were made on the RTL from before the timing changes of the Cholesky 
 The units that are not finished:
 
 - The scheduler (``kt_bp_sched_flat``) does not route. Its 109,823 cells and 112 register-file macros (98 of 128 x 64, 14 of 32 x 46) are placed, and after global routing it has +1,164.6 ps of setup and +0.05 ps of hold slack, worst over both corners. The detailed router stops with 10,677 rule errors and unrouted nets, almost all of them spacing errors on M4 where a signal wire meets the power pins beside a signal pin on the edge of a register-file macro. The floorplan settings that give these macros pin access have not been found.
-- The step engine (``kt_sme_step_flat``) synthesizes to 1.07 million cells, 154,142 of them registers, and its layout was stopped in placement for lack of time.
+- The small-matrix engine (``kt_sme_flat``, which now wraps ``kt_sme_top`` with both streams) has not been synthesized or laid out since equalization and steps were moved onto one array. The step engine alone synthesized to 1.07 million cells, 154,142 of them registers, before that change, and its layout was stopped in placement. Its matrices are still in flops (below), so the change does not remove what stopped that layout.
 - The transform pass has no flat-port wrapper in ``syn/`` and is not laid out.
 
 The IDFT's ``make pnr`` run stopped at fill insertion when the disk was full, and the flow was then run again in full on the netlist of that run's synthesis, with the same settings. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
@@ -255,15 +259,16 @@ Weaknesses
 - A ``FAILED`` base cannot be produced from the ports (see the design review), so steps from a zero base are checked in ``model_selftest`` and the unit tests only.
 - The robustness share of target 3 takes a step as over the bound from a double-precision base inverse, while the design steps from an 18-bit one. Steps within that rounding of tau can go either way, which the 99% share allows.
 - In ``adaptive_accuracy`` at 3% delay spread every non-base step exceeds tau = 2^-5 in the float model as well, so the -30 dB figure there rests on promotion. The jobs at 1% delay spread carry steps that pass.
-- ``make perf`` draws channels with taps up to 40 samples of a 4096-point symbol (1%), so target 1 is measured at the promotion load of that delay spread, 566 and 535 of the 3,003 steps of a slot. A single full-carrier job with every step promoted takes 122,053 cycles, but two such slots back to back have not been run. ``top_promotion_rate`` compares full promotion with exact mode within 1%, because the two runs see different channel data.
-- The step engine has 64 complex MACs of its own (four lanes of 16), so the small-matrix engine has 128 against the architecture's 64. Sharing the equalization lanes would leave 9 cycles of every 33 at (64, 8) for about 800 MACs of a step.
-- The step engine keeps R', W, two P buffers and two slots of A' and Z in flops, about 113 kbit.
-- At 16 layers adaptive mode is bound by the step engine: 99.4 cycles per request at (64, 16) against the Gram array's 82 (``make test-sme_step``). Approximate mode with K = 3 takes 82.2 cycles per request at (64, 8), because each Neumann term waits for the renormalization of the previous one.
+- ``make perf`` draws channels with taps up to 40 samples of a 4096-point symbol (1%), so target 1 is measured at the promotion load of that delay spread, 566 and 535 of the 3,003 steps of a slot. ``top_promotion_rate`` compares full promotion with exact mode within 1%, because the two runs see different channel data.
+- Equalization and steps share one array of 64 complex MACs (``kt_sme_top``), which the two streams take in turn when both want it, so each waits at most one cycle (asserted in ``kt_sme_top_chk``). The gain and the initializers of approximate mode keep their own multipliers beside the array. The timing of the operand selection in front of the array and of the eight-term group sum of the norm has not been checked by synthesis.
+- The step side of the small-matrix engine keeps R', W, two P buffers and two slots of A' and Z in flops, about 113 kbit, read by row and by column, where banked RAMs behind the wrappers are planned. It holds two requests at a time and adds no further subcarriers in flight.
+- At 16 layers adaptive mode is bound by the small-matrix engine: 129.4 cycles per subcarrier at (64, 16) against the Gram array's 82, and 24.7 at (64, 8) against 33 (``make test-sme_step``, both streams busy). Approximate mode takes 63.0, 62.9 and 66.6 cycles per subcarrier at (64, 8) for K = 1, 2 and 3, and 135.3, 180.3 and 230.5 at (64, 16), bound by the step intake and the initializer rather than by the array.
+- The scheduler's full-window test (``make test-sched``) answers steps with a behavioural responder, not with ``kt_sme_top``, so the absence of a wait cycle between the scheduler, the Cholesky engine and the shared array rests on the assertions of ``kt_sme_top_chk`` and on the top-level tests.
 - In approximate mode at 40 dB between layers, steps pass only at two layers or at low SNR in ``top_bound``. At four or eight layers and 30 dB every such step is promoted, so the bound is held there on few layers only. The bound monitor assumes that job IDs are unique within a run, which every test keeps.
 - The Cholesky engine has 80 complex MACs (five cores of 16 lanes) against the architecture's 32 to 48, and 660 kbit of context storage. Dropping cores alone does not reach that figure. ``make test-chol_rate`` measures 70.9 cycles per 16 x 16 inverse on five cores, about 355 cycles of one core, so three cores would need about 118 cycles against the 82 allowed. A reduction has to fill the lanes better. A lane stands for one row, and a factorization step of column j uses only the U - j lanes on and below the diagonal, so at U = 16 about a third of the lane cycles of the factorization carry a term. Packing two short steps into one pass would need a second read of the L and M RAMs per cycle, a rotator on their words, a tag per lane instead of per step in the tails, and an arbiter that pairs steps whose lane counts fit together. At U of 8 or less, half of the lanes of every core are idle, and two matrices could share a core on the two halves of its lanes. This has not been designed further.
 - The scheduler's window takes 534 kbit and its inverse store 147 kbit, against the architecture's 380 and 80, because the upper triangle is not packed.
 - The small-matrix engine needs 12 ceil(U/4) output cycles per subcarrier, so four layer-REs per cycle hold only when U is a multiple of 4.
-- Ingress holds 1.5 tiles in flight at 64 antennas and 16 layers, against three at 8 layers.
+- Ingress manages the channel banks in half-tile pages at 64 antennas above 8 layers, and the exact 16-layer job on 136 RBs is now bound by the write port (16 outstanding bursts with responses 200 cycles after the last beat, 13,510 bursts at one per 13.3 cycles, read from a handshake trace of ``make perf``). That is above the architecture's estimate of about 166,000 cycles, which would need more outstanding bursts or larger gathers. The ingress checker bounds the number of channel banks held but does not count them exactly, and no test aborts a job between its first half streaming and its second half being announced.
 - The elaboration check warns of about 40 reads past the end of arrays whose depth is not a power of two (FIFO, RAM wrappers, Gram array, ingress). By construction the index never gets there, but the netlist's value for such a read is undefined.
 - A read or write port whose ARREADY or AWREADY never comes while IDs are still free times its bursts out one by one, and only raises the fatal event once all 16 IDs are held.
 - Each DMA manager issues at most one burst address every two cycles, so a stream of one-beat bursts would be capped at half a beat per cycle.
