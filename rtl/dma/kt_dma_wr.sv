@@ -86,6 +86,8 @@ module kt_dma_wr
   logic [Ids-1:0] id_b_done;
   logic [Ids-1:0] id_late;  // timed out, waiting for the late response
   logic [Ids-1:0] id_event;  // failure not yet reported
+  logic [Ids-1:0] id_older[Ids];  // reserved IDs issued before this one
+  logic [Ids-1:0] event_first;
   logic [1:0] id_detail[Ids];
   logic [SlotW-1:0] id_slot[Ids];
   logic [KtAddrW-1:0] id_addr[Ids];
@@ -307,13 +309,16 @@ module kt_dma_wr
 
   for (genvar i = 0; i < Ids; i++) begin : g_id
     logic aw_wait;
+    logic aw_accept;
     logic counting;
-
 
     // The timer runs only while the burst waits on the subordinate. A W stall holds up every
     // burst whose data is not complete, while a client that is slow with data stops the timer.
+    // The address handshake restarts it, so a burst behind a held beat never expires before
+    // the burst that owns the beat.
     assign aw_wait = awvalid && !awready && aw_id_hot[i];
-    assign counting = id_valid[i] && !id_late[i] && !id_b_done[i] &&
+    assign aw_accept = awvalid && awready && aw_id_hot[i];
+    assign counting = id_valid[i] && !id_late[i] && !id_b_done[i] && !aw_accept &&
         (aw_wait || (!id_w_done[i] && w_stall) || (id_aw_done[i] && id_w_done[i]));
     assign id_expire[i] = counting && !id_b_hit[i] && (id_timer[i] == TimerLast);
 
@@ -356,6 +361,19 @@ module kt_dma_wr
       end
     end
 
+    // issue order
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        id_older[i] <= '0;
+      end else if (id_alloc[i]) begin
+        id_older[i] <= id_valid;
+      end else begin
+        id_older[i] <= id_older[i] & ~id_alloc;
+      end
+    end
+
+    assign event_first[i] = id_event[i] && !(|(id_older[i] & id_event));
+
     always_ff @(posedge clk) begin
       if (id_alloc[i]) begin
         id_slot[i] <= split_slot;
@@ -397,8 +415,9 @@ module kt_dma_wr
   // FAILURE SERVICE
   // A failed burst ends for its request only once its event is accepted, so the job queue
   // records the error before the request completes. Status writes post no event, because
-  // the packer reports them.
-  assign event_id = lowest(id_event);
+  // the packer reports them. Events are taken oldest burst first, because the job keeps the
+  // address of its first event and bursts behind a held W beat expire with it.
+  assign event_id = lowest(event_first);
 
   assign service_done = service_valid && (!service_post || err.ready);
   assign service_load = !service_valid || service_done;
