@@ -467,7 +467,7 @@ The SINR sum of a layer adds the layer's post-equalization SINR in unsigned Q16.
      - a read burst ended with a beat count different from its length (detail 1: RLAST early, 2: RLAST missing on the last beat), or a beat arrived for a tile that was not requested (detail 3). The address is the burst's start address for details 1 and 2, and zero for detail 3, because ingress sees the beat's tile and not its address. Every beat that the memory returns carries the route of the burst the block issued for its ID, so detail 3 cannot be caused at the ports and marks an internal fault
    * - 5
      - ``WRITE_ERROR``
-     - a write of the job returned SLVERR or DECERR (detail 1, 2) or no response for ``TIMEOUT`` cycles (detail 3). The detail is the largest of the job's failed writes and the address is the start address of the first failed burst. Every write of the job was still issued
+     - a write of the job returned SLVERR or DECERR (detail 1, 2) or no response for ``TIMEOUT`` cycles (detail 3). The detail is the largest of the job's failed writes and the address is the start address of the job's first failed burst, as defined under Errors and aborts. Every write of the job was still issued
    * - 6
      - ``DESC_READ_ERROR``
      - the descriptor fetch returned an error or timed out. No status record is written, because the status address is unknown. The code appears in the error log only
@@ -478,6 +478,8 @@ Errors and aborts
 A read error, a read timeout or a sequence error aborts the job. The block issues no further reads for it, discards the beats of its bursts still in flight, drops every token of the job in every unit, and writes its status record once no unit holds any token of the job. Later jobs, whether already in flight or not, are not disturbed and complete normally. An aborted job's context is freed only after its status has its write response and no unit holds a token of the job, so its tag cannot be reused while any of its data is in flight.
 
 A read burst that times out is counted as ended for its job, but its ID stays reserved until its response arrives, and that late response is discarded. Write address, write data and write response waits are timed out in the same way. A timed-out write response marks the job ``WRITE_ERROR`` and its ID stays reserved until the response arrives. When all 16 IDs of a port are reserved by timed-out bursts for ``TIMEOUT`` cycles, the port is unusable: the block logs a fatal entry, sets ``FATAL`` and halts. The fatal entry belongs to no job. It has code ``ABORTED``, detail 3, job ID 0 and address 0, and it is logged once for each spell in which every ID stays reserved.
+
+A write burst waits on the memory while its address is presented and not accepted, while a W beat of its own or of an earlier burst is presented and not accepted, and from the acceptance of its address and last beat until its response arrives. The wait restarts at the burst's address handshake and, until its last beat is accepted, at every W handshake. A burst whose wait reaches ``TIMEOUT`` cycles fails with detail 3. A held W beat therefore fails its own burst and every later burst whose data waits behind it, each ``TIMEOUT`` cycles after its own wait began, and a later burst whose address was accepted never fails before the burst that owns the beat. The first failed burst of a job is the one that failed first, and of bursts that fail in the same cycle the one whose address was issued first. With a held W beat it is the burst that owns the beat.
 
 While the queue is halted, for any of the reasons in this section, the block fetches no descriptor, starts no job from its context and queues no new write. Writes that the write manager had already queued before the halt are still issued on the port. A job that started before the halt goes on with its reads and its equalization, and its writes wait for ``HALT_CLEAR``. After an unusable port, software is expected to reset the block together with the memory system, because the reserved IDs are freed only by their late responses.
 
