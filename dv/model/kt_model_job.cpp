@@ -713,7 +713,8 @@ int32_t kt_model_job_accepts(int32_t job, uint64_t addr, int32_t detail) {
       if (detail < 1 || detail > 2) return 0;
       return j.failing.count({addr, detail + KT_MODEL_RESP_WITHHELD}) != 0;
     case KT_MODEL_WRITE_ERROR:
-      // the failing burst starts in an owned line of the page of a failed line, at or below it
+      // The failing burst starts in an owned line of the page of a failed line, at or below it.
+      // Bursts behind a held W beat fail too, but never ahead of the burst that owns the beat.
       if (!j.write_details.count(detail) || !j.owned_lines.count(addr & ~uint64_t(63))) return 0;
       for (uint64_t line : j.hit_lines)
         if (addr / kPage == line / kPage && addr <= line + 63) return 1;
