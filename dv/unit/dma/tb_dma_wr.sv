@@ -226,9 +226,17 @@ module tb_dma_wr;
   end
 
   // COMPLETIONS
+  // Failed requests of one tag and kind complete in the order their events are taken, so a
+  // request whose event has been seen is matched first.
   always @(posedge clk) begin
     if (rst_n && wr_link.b_valid) begin
       automatic int found = -1;
+      foreach (want_done[i])
+      if (found < 0 && want_done[i].tag == int'(wr_link.b_tag) && want_done[i].kind == wr_link.b_kind &&
+            want_done[i].detail == int'(wr_link.b_detail) && (want_done[i].detail == 0 ||
+            want_done[i].kind == KT_WR_STATUS ||
+            event_seen(want_done[i].tag, want_done[i].addr, want_done[i].beats)))
+        found = i;
       foreach (want_done[i])
       if (found < 0 && want_done[i].tag == int'(wr_link.b_tag) && want_done[i].kind == wr_link.b_kind &&
             want_done[i].detail == int'(wr_link.b_detail))
@@ -564,6 +572,40 @@ module tb_dma_wr;
       for (int k = 0; k < 60; k++) post(take(20), 20, k % 4, KT_WR_LLR);
       wait_done("response timeout and late responses");
       check_events("response timeout and late responses", none);
+    end
+
+    // HELD W BEAT
+    // WREADY is held on the first beat of one burst while the addresses of the bursts behind it
+    // are taken. Long bursts ahead free IDs 0 to 3 before the held data comes up, so bursts
+    // behind the held one take lower IDs and time out in the same cycle. The first event must
+    // name the held burst, because the job keeps the address of its first event.
+    new_phase();
+    timeout = 24'd600;
+    u_mem.set_write_port(4, 0, 0, 0, 0);
+    err_ready_pct = 100;
+    want = {};
+    begin
+      automatic addr_t held;
+      for (int k = 0; k < 20; k++) begin
+        automatic int beats = (k < 6) ? 16 : 4;
+        automatic addr_t addr;
+        next_addr = (next_addr | addr_t'(4095)) + 1;
+        addr = take(beats);
+        if (k == 14) held = addr;
+        post(addr, beats, 1, KT_WR_LLR, (k >= 14) ? 3 : 0);
+        if (k >= 14) want.push_back(ev(1, 3, addr));
+      end
+      u_mem.withhold_write(1, held, held + 63, 0);
+      while (u_mem.write_hold_age(1) < 2 * 600) @(posedge clk);
+      u_mem.release_writes(1, u_mem.cycle);
+      while (u_mem.bq.size() != 0 || u_mem.awq.size() != 0) @(posedge clk);
+      wait_done("held W beat");
+      if (events.size() == 0 || events[0].addr != held)
+        $fatal(1, "[tb] held W beat: first event names %h, not the held burst %h",
+               (events.size() == 0) ? addr_t'(0) : events[0].addr, held);
+      check_events("held W beat", want);
+      u_mem.clear_withheld();
+      err_ready_pct = 70;
     end
 
     // ALL IDS TIMED OUT
