@@ -342,5 +342,5 @@ Weaknesses
 - The fault map of a job with DFT-s-OFDM layers is written during retirement, before the transform pass ends, and only its status record waits for the pass.
 - Verilator compiles every process of the top-level testbench into one C++ coroutine, with the tasks and functions that it calls inlined. While one process ran every test, that coroutine had 361,000 lines and filled a 30 MB file, which took most of the 37 minutes of the build (``make perf``). The core and job-path tests now run in a process each, and the DFT-s-OFDM and precoder tests in one process per group, so the largest coroutine (``top_irq_race``) has about 70,000 lines. A test added to one of the two groups still grows the coroutine of its group.
 - With the test processes split, most of the build of the top-level testbench is the design itself. With coverage on and ``JOBS=2`` the build took 15.4 minutes, 23.7 CPU minutes, on this machine while other jobs kept it loaded (``make top-tb SIM=verilator JOBS=2`` with the Verilator flags of ``make coverage``). Without coverage it took 7.5 minutes, 11.7 CPU minutes (``make test-top_smoke SIM=verilator JOBS=2``, which builds the testbench and runs the smoke test). The largest generated file is now 7.9 MB, the coverage set-up of the design, against 30 MB before. The files of the test processes compile without optimization (``dv/tb/kt_tb_opt.mk``), which saves about 5 CPU minutes, while the design's files keep ``-Os`` and take most of the 23.7 CPU minutes. The 32 tests of that build took 684 s in all, against 649 s with the test processes at ``-Os`` in the coverage run, and ``top_random`` alone took 7% more CPU time.
-- ``top_write_timeout`` failed once in the four-state simulator, on a random stream that no seed gives (the test processes had not yet been seeded from ``+seed``). The error log entry of the job whose ``WREADY`` was held gave address ``0x0100046780`` with detail 3, the model's address for the job was zero, and the model refused the entry. Seeds 1 to 30 pass, and the cause has not been looked into.
+- The write manager takes pending error events oldest burst first, one per cycle. If events of an older job are still waiting when a job's first bursts fail, and an earlier-issued burst of the same job fails one or more cycles later, that burst is taken first and the job reports it, against the first-failed rule of ``doc/interface.rst``. This needs independent faults on the bursts of two jobs within about 16 cycles, and no test produces it. Exact time order would need a second 16 x 16 order matrix. ``kt_dma_wr_chk`` has no assertion on the event order, which only the phase "held W beat" of ``dma_wr`` checks. ``top_write_timeout`` passes at seeds 1 to 70, among them 46, 50 and 60, where bursts behind a held W beat expired in the same cycle as the held one and the lowest ID was reported before this order was introduced.
 - The transform pass and the small-matrix engine each end their output FIFO with the same discard of an aborted job's head beat (``kt_dfts_pass.sv`` and ``kt_sme.sv``). The two are kept apart, because the engine's copy shares its register block with the engine's occupancy count.
