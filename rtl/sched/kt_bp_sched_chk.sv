@@ -190,10 +190,10 @@ module kt_bp_sched_chk
       end
       chol_owed <= chol_owed + int'(chol_req_end) - int'(chol_rsp_valid && chol_rsp_last);
       step_owed <= step_owed + int'(step_req_end) - int'(step_rsp_valid && step_rsp_last);
-      // Only cycles in which neither engine nor the SME holds anything back count.
+      // Only cycles in which neither engine, the SME nor the transform pass hold holds anything back count.
       if (sme_retire || free_event || !live_waiting()) begin
         retire_gap <= 0;
-      end else if (chol_owed == 0 && step_owed == 0 && !(chol_req_valid && !chol_req_ready) &&
+      end else if (!pass_block && chol_owed == 0 && step_owed == 0 && !(chol_req_valid && !chol_req_ready) &&
                    !(step_req_valid && !step_req_ready) && !(sme_valid && !sme_ready)) begin
         retire_gap <= retire_gap + 1;
       end
