@@ -213,7 +213,6 @@ module kt_regs
       ring_lo_q <= '0;
       ring_hi_q <= '0;
       ring_size_q <= RingSizeMin;
-      prod_idx_q <= '0;
       timeout_q <= TimeoutReset;
       irq_enable_q <= '0;
     end else if (do_write) begin
@@ -221,15 +220,28 @@ module kt_regs
         AddrCtrl: if (apb_pstrb[0]) enable_q <= apb_pwdata[0];
         AddrRingBaseLo: ring_lo_q <= ring_lo_next[31:8];
         AddrRingBaseHi: ring_hi_q <= ring_hi_next[7:0];
-        AddrRingSize: begin
-          ring_size_q <= ring_size_next[12:0];
-          prod_idx_q  <= '0;
-        end
-        AddrProdIdx: prod_idx_q <= prod_next[KtRingIdxW-1:0];
+        AddrRingSize: ring_size_q <= ring_size_next[12:0];
         AddrTimeout: timeout_q <= timeout_next[KtTimeoutW-1:0];
         AddrIrqEnable: irq_enable_q <= irq_enable_next[IrqBits-1:0];
         default: ;
       endcase
+    end
+  end
+
+  // PRODUCER INDEX
+  // The index takes one write enable and a two-way data select. Written from two arms of the
+  // case above, it gave the synthesized reference an unknown value for the addresses of neither arm.
+  logic prod_write;
+  logic [KtRingIdxW-1:0] prod_idx_next;
+
+  assign prod_write = do_write && (addr == AddrRingSize || addr == AddrProdIdx);
+  assign prod_idx_next = (addr == AddrRingSize) ? '0 : prod_next[KtRingIdxW-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prod_idx_q <= '0;
+    end else if (prod_write) begin
+      prod_idx_q <= prod_idx_next;
     end
   end
 
