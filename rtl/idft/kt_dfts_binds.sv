@@ -49,6 +49,8 @@ bind kt_dfts_read kt_dfts_read_chk #(
     .rsp_write      (rsp_write),
     .rsp_beat       (rd.rsp_route.beat),
     .filled         (filled),
+    .rd_slot        (rd_slot),
+    .slot_ready     (slot_ready),
     .free_slots     (free_slots),
     .load           (load),
     .chunk          (chunk),

@@ -295,7 +295,10 @@ module kt_dfts_read
 
   // POINT READER
   // A slot is released one cycle after the reader leaves it, which keeps the
-  // slot count and the filled flags off the read enable's path.
+  // slot count and the filled flags off the read enable's path. The filled
+  // flag of the read slot is kept in a register of its own (slot_ready), found
+  // for both next read slots and chosen by leave_slot, because a lookup in the
+  // flags by rd_slot ahead of read_en missed the clock.
   // An aborted row that has started into the IDFT is finished with whatever the
   // buffer holds, because the IDFT needs every point up to last. Its results
   // are dropped at the output.
@@ -310,6 +313,10 @@ module kt_dfts_read
   logic feed_push;
   logic feed_push_ready;
   logic [FeedCountW-1:0] feed_count;
+  logic slot_ready;
+  logic [SlotW-1:0] next_slot;
+  logic stay_ready;
+  logic next_ready;
   logic v1;
   logic [WordW-1:0] word1;
   logic last1;
@@ -318,7 +325,7 @@ module kt_dfts_read
 
   assign point_last = point == last_point;
   assign feed_credit = feed_count + FeedCountW'(v1) < FeedCountW'(FeedDepth);
-  assign read_en = rd_active && (filled[rd_slot] || abort) && feed_credit;
+  assign read_en = rd_active && (slot_ready || abort) && feed_credit;
   assign leave_slot = read_en && (word == WordW'(WordsPerBeat - 1) || point_last);
   assign row_pop = row_head_valid && (abort || (!rd_active && row_ready));
   assign released = FreeW'(left && !abort);
@@ -328,6 +335,23 @@ module kt_dfts_read
   assign row_layer = row_head.layer;
   assign row_symbol = row_head.symbol;
   assign row_last = row_head.last;
+
+  // Flags of both candidates in the next cycle, with this cycle's set and clear.
+  assign next_slot = rd_slot + 1'b1;
+  assign stay_ready = (filled[rd_slot] || (rsp_write && rsp_slot == rd_slot)) &&
+      !(left && left_slot == rd_slot);
+  assign next_ready = (filled[next_slot] || (rsp_write && rsp_slot == next_slot)) &&
+      !(left && left_slot == next_slot);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_ready <= 1'b0;
+    end else if (start || flush_done) begin
+      slot_ready <= 1'b0;
+    end else begin
+      slot_ready <= leave_slot ? next_ready : stay_ready;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -350,7 +374,7 @@ module kt_dfts_read
           filled[left_slot] <= 1'b0;
         end
         if (leave_slot) begin
-          rd_slot <= rd_slot + 1'b1;
+          rd_slot <= next_slot;
         end
       end
       if (row_pop && !abort) begin

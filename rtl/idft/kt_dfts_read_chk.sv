@@ -12,6 +12,8 @@ module kt_dfts_read_chk
     input logic             rsp_write,
     input logic [      5:0] rsp_beat,
     input logic [Slots-1:0] filled,
+    input logic [SlotW-1:0] rd_slot,
+    input logic             slot_ready,
     input logic [FreeW-1:0] free_slots,
     input logic             load,
     input logic [      7:0] chunk,
@@ -32,6 +34,9 @@ module kt_dfts_read_chk
 
   default disable iff (!rst_n); a_response_in_buffer :
   assert property (rsp_write |-> rsp_beat < 6'(Slots) && !filled[rsp_beat[SlotW-1:0]]);
+
+  a_slot_ready :
+  assert property (slot_ready == filled[rd_slot]);
 
   a_free_bound :
   assert property (free_slots <= FreeW'(Slots));
