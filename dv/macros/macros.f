@@ -3,7 +3,6 @@ dv/macros/fakeram7_2048x39.sv
 dv/macros/fakeram7_256x256.sv
 dv/macros/fakeram7_256x32.sv
 dv/macros/fakeram7_64x21.sv
-dv/macros/fakeregfile_128x64.sv
 dv/macros/fakeregfile_32x46.sv
 dv/macros/fakeregfile_64x64.sv
 dv/macros/kt_fakeram_model.sv

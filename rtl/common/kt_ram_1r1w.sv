@@ -15,20 +15,22 @@ module kt_ram_1r1w #(
 );
 
   // MACRO SELECTION
+  // The 128 x 64 register file is left out. Its M4 power pins begin 24 nm from the
+  // signal pins on its edge, so a wire that lands on a signal pin level with
+  // a power pin breaks the 72 nm spacing of wide M4, and the router cannot
+  // reach such pins.
   typedef enum int {
     FAKEREGFILE_32X46,
-    FAKEREGFILE_64X64,
-    FAKEREGFILE_128X64
+    FAKEREGFILE_64X64
   } macro_e;
 
-  localparam int MACRO_COUNT = 3;
+  localparam int MACRO_COUNT = 2;
 
   // depth, width and footprint in nm from the platform LEF
   function automatic kt_ram_pkg::kt_macro_table_t macro_table();
     macro_table = '0;
     macro_table[FAKEREGFILE_32X46] = kt_ram_pkg::macro(32, 46, 6080, 16800);
     macro_table[FAKEREGFILE_64X64] = kt_ram_pkg::macro(64, 64, 8360, 28000);
-    macro_table[FAKEREGFILE_128X64] = kt_ram_pkg::macro(128, 64, 8360, 33600);
   endfunction
 
   localparam kt_ram_pkg::kt_macro_table_t MACROS = macro_table();
@@ -116,22 +118,9 @@ module kt_ram_1r1w #(
                 .wmask_in('1)
             );
           end
-          FAKEREGFILE_64X64: begin : g_tile
-            fakeregfile_64x64 u_macro (
-                .rclk(clk),
-                .ren_in(tile_ren),
-                .raddr_in(tile_rd_addr),
-                .rdata_out(tile_rdata),
-                .wclk(clk),
-                .wen_in(tile_wen),
-                .waddr_in(tile_wr_addr),
-                .wdata_in(tile_wdata),
-                .wmask_in('1)
-            );
-          end
           default:
           begin : g_tile
-            fakeregfile_128x64 u_macro (
+            fakeregfile_64x64 u_macro (
                 .rclk(clk),
                 .ren_in(tile_ren),
                 .raddr_in(tile_rd_addr),
