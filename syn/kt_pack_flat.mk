@@ -1,5 +1,5 @@
-# The clock tree reaches the clock pins of the line buffer macros about 240 ps
-# ahead of the registers that take their read data, and the macro's read path
-# is only one cell from those registers. The hold repair therefore keeps a
-# margin, so that the slow corner holds after routing as well.
+# The clock tree reaches the read clock of the line buffer macros about
+# 240 ps ahead of the FIFO registers that take their read data through one
+# cell. Without a margin the routed layout misses hold at the slow corner by
+# 4.6 ps (TNS -6.6 ps) on these paths, so the hold repair keeps 20 ps.
 export HOLD_SLACK_MARGIN = 20
