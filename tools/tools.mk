@@ -30,6 +30,7 @@ EQ_NETLIST ?=
 EQ_PARAMS  ?= $(PNR_PARAMS_$(EQ_UNIT))
 EQ_CLOCKS  ?= clk
 EQ_RESET   ?=
+EQ_BUDGET  ?= 3600
 
 
 # LIBRARIES
@@ -151,7 +152,7 @@ eqcheck:
 	   echo "hints: ['out/st']"; \
 	   $(if $(EQ_RESET),echo "reset: {$(EQ_RESET)}"; echo "reset_cycles: 2";) \
 	   echo "threads: $(JOBS)"; \
-	   echo "budget_wall_s: 3600"; \
+	   echo "budget_wall_s: $(EQ_BUDGET)"; \
 	   echo "report_json: 'report.json'"; } > $(EQ_DIR)/job.yaml
 	cd $$(realpath $(EQ_DIR)) && eqcheck --config job.yaml > eqcheck.log 2>&1; \
 	  status=$$?; grep -E 'Verdict|ERROR|error' $(EQ_DIR)/eqcheck.log; exit $$status
