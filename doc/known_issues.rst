@@ -37,10 +37,9 @@ Targets not met or not measured
 - A 270-RB adaptive job at 64 antennas and 8 layers takes 175,433 cycles with one DFT-s-OFDM layer and 214,749 with two (``make perf``, design figures), against 119,969 per CP-OFDM slot of 273 RBs. The second layer adds 39,316 cycles, about one point per cycle, but the first adds about 56,000. The other 17,000 are close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles), which is a reading of the figures and has not been measured.
 - Adaptive mode with every step promoted is to run no slower than exact mode. It takes 0.4% longer on the full carrier (``make perf``) and 4.0% longer on 24 RBs (``top_promotion_rate``, listed above).
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 32 ps to spare (``make synth``), but four units miss the clock on the unbuffered netlist, by up to 77.9 ps in the precoder. The full design has not been laid out. The section below gives the figures per unit.
-- The synthesized IDFT netlist is not shown equivalent to its RTL, because the equivalence check ended inconclusive (details below).
-- The transform pass synthesized alone misses the clock on its netlist before placement by 286.9 ps, in the scratch reader, while the synthesis estimate meets it (details below).
+- No IDFT netlist is shown equivalent to its RTL. Split by unit on netlists synthesized alone, the output unit (``kt_idft_out``) is proved, and stages 0 and 3 ended undecided after 3,600 s and 2,700 s of wall time on a loaded machine, with a finding of a read past the end of a 42-entry table (``kt_idft_stage.sv``). Stages 1 and 2 were not run. The routed packer's check ended undecided after 1,200 s, and its reference holds unknown values on the read data of its line buffers that have not been traced.
 - A run of ``.ci/run`` on a clean clone took 36 minutes on this machine (8 cores), against the half hour it aims at. The steps were not timed one by one.
-- Unit layouts (``make pnr``) are not complete. Eleven units, the Gram array at 64 lanes among them, route with no rule error and no negative setup or hold slack at either corner, but the scheduler does not route, and the step engine and the transform pass are not laid out. Three routed netlists are proved equal to their RTL, and no netlist has been simulated from X. The section "Layout of the units" below gives the figures.
+- Unit layouts (``make pnr``) are not complete. Twelve units, the Gram array at 64 lanes and the scheduler among them, route with no rule error and no negative setup or hold slack at either corner. The transform pass stops in global routing, the small-matrix engine on its shared array has not been laid out, and the Cholesky core, the IDFT and the write manager were laid out on RTL from before their last changes. Two routed netlists are proved equal to their RTL on the current RTL (the demapper lane and the registers with the job queue), and the synthesized netlist of the top has not been simulated. The section "Layout of the units" below gives the figures.
 
 Coverage and mutants
 --------------------
@@ -163,7 +162,7 @@ Layout of the units
 
 Each unit is synthesized alone and laid out by the stock flow with ``syn/config.mk`` and ``syn/constraints.sdc`` at 3,125 ps, and timed after routing on the extracted wires at the slow (WC) and fast (BC) ASAP7 corners. Every unit is run by ``make pnr PNR_UNITS=<unit>``, with the Gram array at 64 lanes and the Cholesky core with three contexts (``PNR_PARAMS_<unit>`` in the Makefile). The cell count leaves out taps and fill. A routed unit has every signal net with a wire, and the router's rule and antenna counts are zero.
 
-The layouts were made on the RTL from before the timing changes of the Cholesky core, the small-matrix engine, the demapper lane and the IDFT described in the section above, and those four units have not been laid out again since. The Gram array was laid out on the RTL with its changes, alone on a machine that ran only ``.ci/run`` beside it, with ``JOBS=2``, in about 30 minutes.
+The rows of the demapper lane, the registers and job queue, and the scheduler come from the RTL of this release, apart from the write manager's event order, which came later. The Cholesky core, the small-matrix engine and the IDFT were laid out on RTL from before their last changes (the split products of the Cholesky core, the shared array of the small-matrix engine and the 23-bit values of the IDFT), and the write manager before its event order, and none of them has been laid out again. The Gram array was laid out on the RTL with its changes, alone on a machine that ran only ``.ci/run`` beside it, with ``JOBS=2``, in about 30 minutes. The machine had a load average of 40 to 60 while the scheduler and the control were laid out.
 
 .. list-table::
    :header-rows: 1
@@ -204,10 +203,15 @@ The layouts were made on the RTL from before the timing changes of the Cholesky 
      - +1,835.6 / +2,150.9 ps, TNS 0 / 0
      - +25.0 / +33.6 ps, TNS 0 / 0
    * - ``kt_ctl_flat`` (registers and job queue)
-     - 28,650 (0)
-     - 29,403 nets, 0 open, 0 rule errors
-     - +1,071.7 / +1,496.7 ps, TNS 0 / 0
-     - +28.4 / +31.5 ps, TNS 0 / 0
+     - 28,566 (0)
+     - 29,319 nets, 0 open, 0 rule errors
+     - +1,065.8 / +1,495.8 ps, TNS 0 / 0
+     - +29.8 / +27.6 ps, TNS 0 / 0
+   * - ``kt_bp_sched_flat``
+     - 191,428 (200)
+     - 205,709 nets, 0 open, 0 rule errors
+     - +938.8 / +1,625.7 ps, TNS 0 / 0
+     - +27.1 / +24.2 ps, TNS 0 / 0
    * - ``kt_precoder_flat``
      - 184,908 (166)
      - 217,165 nets, 0 open, 0 rule errors
@@ -231,20 +235,22 @@ The layouts were made on the RTL from before the timing changes of the Cholesky 
 
 The units that are not finished:
 
-- The scheduler (``kt_bp_sched_flat``) does not route. Its 109,823 cells and 112 register-file macros (98 of 128 x 64, 14 of 32 x 46) are placed, and after global routing it has +1,164.6 ps of setup and +0.05 ps of hold slack, worst over both corners. The detailed router stops with 10,677 rule errors and unrouted nets, almost all of them spacing errors on M4 where a signal wire meets the power pins beside a signal pin on the edge of a register-file macro. The floorplan settings that give these macros pin access have not been found.
+- The scheduler's routing errors came from the 128 x 64 register file, whose M4 power pins begin 24 nm from its edge pins, where wide M4 needs 72 nm. A layout of the window banks alone kept 6,610 rule errors on 128 x 64 macros and routed clean on 64 x 64 ones. The RAM wrapper no longer offers that macro, so the scheduler holds 186 macros of 64 x 64 and 14 of 32 x 46 in a core at 30% utilization (``syn/kt_bp_sched_flat.mk``), about 73,600 um^2 of macros with halos against 45,500 before, because the platform has no larger two-port macro. In the full design the precoder's channel tap FIFO takes 68 macros of 64 x 64 instead of 34 of 128 x 64. The routed scheduler holds 45,043 hold buffers, which have not been looked into. Synthesized alone its netlist misses the clock by 2,180.3 ps before layout, because one window write address drives the address pins of all 150 window macros unbuffered, and the layout buffers it and meets setup.
 - The small-matrix engine (``kt_sme_flat``, which now wraps ``kt_sme_top`` with both streams) has not been synthesized or laid out since equalization and steps were moved onto one array. The step engine alone synthesized to 1.07 million cells, 154,142 of them registers, before that change, and its layout was stopped in placement. Its matrices are still in flops (below), so the change does not remove what stopped that layout.
-- The transform pass has no flat-port wrapper in ``syn/`` and is not laid out.
+- The transform pass with its IDFT (``kt_dfts_pass_flat``) is not laid out. ``make pnr PNR_UNITS=kt_dfts_pass_flat`` stops in global routing with congestion (22,940 overflowing edges at 8.8% total usage) on a die of 540 x 540 um, and its floorplan has not been found. The congested regions were not examined.
+- The Cholesky core and the IDFT have not been laid out again on the current RTL. A run of the Cholesky core was stopped in placement to free memory for the transform pass.
 
 The IDFT's ``make pnr`` run stopped at fill insertion when the disk was full, and the flow was then run again in full on the netlist of that run's synthesis, with the same settings. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
 
-The packer missed hold at the slow corner by 4.6 ps (TNS -6.6 ps) on its first layout, from a line buffer macro's read data through one cell into a register. The clock tree reaches the macro's clock pin about 240 ps ahead of that register, so ``syn/kt_pack_flat.mk`` sets a hold margin of 20 ps for the repair, and the table gives the layout with that margin. The other units were laid out without it.
+The packer misses hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a margin, from a line buffer macro's read data through one cell into a FIFO register whose clock arrives about 240 ps later (``make pnr PNR_UNITS=kt_pack_flat`` with the margin removed, 87,855 cells, setup +234.4 / +1,414.5 ps). ``syn/kt_pack_flat.mk`` therefore sets a hold margin of 20 ps for the repair, with that reason, and the table gives the layout with that margin. The other units were laid out without it.
 
 We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners, so the input hold check and the output setup check are pessimistic. The input setup check is optimistic by the spread of the insertion delay between the corners and across the unit's registers.
 
 The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST`` set to the routed ``6_final.v``, proves three routed units equal to their RTL:
 
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset.
-- ``EQ_UNIT=kt_ctl_flat`` and ``EQ_UNIT=kt_dma_wr_flat``, each with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles. The RTL reference of each holds an unknown constant (finding ``x Const``), which the proof lets take any value, so that part of the claim is looser. Its source has not been traced.
+- ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles, on the RTL of this release. Its reference no longer holds an unknown constant, because the producer index is now written under one enable with a two-way data select.
+- ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, on the RTL before the write manager's event order. Its reference holds unknown constants (finding ``x Const``) in ``split_valid``, ``split_addr``, ``split_beats`` and ``id_detail`` of the write manager and in the skid buffer. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The RTL was left as it is, because the same form stands in the skid buffer of every unit.
 
 The routed netlists of the other units have not been checked.
 
@@ -293,7 +299,7 @@ Weaknesses
 - The IDFT's slack is small against the spread of synthesis results, because the synthesis tool trades spare time for area across the whole unit. With 21-bit values, widening the butterfly hold registers alone moved the worst slack of a path in the output buffer, which that change does not touch, from 143.0 to 96.5 ps, and the worst netlist slack of the last stage moved between -36.5 and +96.1 ps with changes of the lane product split alone. With 23-bit values the twiddle product is split at twiddle bit 11 and summed in a step of its own, and the lane sums take two steps, so each stage is two cycles longer (fill latency 16,295 cycles, still one point per cycle).
 - Synthesis of the IDFT reports six nets that drive many register inputs, the largest 370 of them, and leaves their buffers to layout.
 - The IDFT relies on its source for a supported N_RB, a stable length over the transform and ``last`` on the M-th point. Only the checker's assertions catch a broken contract, and the unit does not recover from one. The transform pass keeps the contract also when a job is aborted, by finishing the row in progress with whatever its buffer holds.
-- The transform pass ``kt_dfts_pass`` synthesized alone with its IDFT (``make synth TOP=kt_dfts_pass RTL_F=rtl/idft/kt_dfts_unit.f``) meets 3,125 ps by the synthesis estimate with wires, clock tree and buffers, with 83 ps to spare, but its netlist before placement misses it by 286.9 ps (total negative slack 4,629 ps). The worst paths are in the scratch reader ``kt_dfts_read``, whose RTL the IDFT changes leave alone, and start at a select register that drives 29 loads through one small inverter. A run before those changes met the clock with 153.9 ps. The IDFT inside it has -21.4 ps and the gain unit +226.3 ps. Hold has not been timed and the unit has not been laid out.
+- The transform pass ``kt_dfts_pass`` synthesized alone with its IDFT (``make synth TOP=kt_dfts_pass RTL_F=rtl/idft/kt_dfts_unit.f``, on the 21-bit IDFT) meets 3,125 ps on its netlist before placement with 14.8 ps to spare (in the IDFT's output normalization) and by the synthesis estimate with 69 ps, with 275,657 cells. Its scratch reader keeps the filled flag of its read slot in a register of its own, found for both next slots and chosen by the slot advance, because the flag lookup ahead of the read enable had missed the clock by 286.9 ps. It has not been synthesized with the 23-bit IDFT.
 - The transform pass costs one idle cycle per row, so a job with N = 1 streams 0.87 points per cycle into the IDFT (``make test-dfts_pass``). Rows are not aligned to the 128-byte beat, and a beat that holds the end of one row and the start of the next is read twice.
 - The transform pass keeps one set of sums and one erase map, and relies on the scheduler hold to keep every other job off the SME link until its pass is done. The checker asserts this (``a_collector_alone``), and the pass would restart its sums for a new job that broke it.
 - The unit test of the transform pass drives every symbol-0 beat of the allocation but only one in 16 of the other beats, which carry nothing but erase flags. It checks the IDFT outputs only as far as they reach the beats unchanged, because ``make test-idft`` holds the IDFT itself.
