@@ -6,7 +6,7 @@ Every open item of the block stands here, one line and a reason each. Tests list
 Failing tests
 -------------
 
-- Test ``top_promotion_rate`` fails: a 24-RB job at 64 antennas and 8 layers with every step promoted takes 12,807 cycles against 12,320 in exact mode (4.0% more), and the test allows 1% more. The Gram array delivers the subcarriers of both jobs at the same pace, so the whole loss is in the job's last group, whose base arrives five subcarriers before the last one. A trace of the test gives the following times from the arrival of the job's last subcarrier:
+- Test ``top_promotion_rate`` fails: a 24-RB job at 64 antennas and 8 layers with every step promoted takes 12,804 cycles against 12,321 in exact mode (3.9% more), and the test allows 1% more. The Gram array delivers the subcarriers of both jobs at the same pace, so the whole loss is in the job's last group, whose base arrives five subcarriers before the last one. A trace of the test gives the following times from the arrival of the job's last subcarrier:
 
   .. list-table::
      :header-rows: 1
@@ -17,7 +17,7 @@ Failing tests
        - 139
      * - first step of the group sent
        - 140
-     * - last of the 11 steps failed, at the step engine's 26.8 cycles per request
+     * - last of the 11 steps failed, at the step engine's 26.8 cycles per request (before the shared array, which takes 27.0 per request alone)
        - 511
      * - its Cholesky inverse in the store
        - 767
