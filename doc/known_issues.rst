@@ -67,7 +67,7 @@ Three cover points were missed in the previous run, and each is now dealt with:
 - ``c_fifo_full`` of the precoder's output buffer is reached by the group ``backlog`` of ``precoder``, whose output is held back for 500 of every 600 cycles.
 - ``c_saturated_output`` of the reciprocal is now the assertion ``a_output_not_clamped``, because the clamp never acts on a normalized input. The largest result is 2^18 - 4, at an input of 2^17, and ``common_recip`` drives every normalized input.
 
-``make mutants`` (MUTANT_JOBS=2) applied the 38 deliberate test bugs of ``dv/mutants/mutants.tsv`` and killed 34, in about 4 minutes. Of the four survivors, three are proved equivalent and one is waived as equivalent by reasoning. After the mutants, ``make mutants`` runs the proofs of ``dv/mutants/equiv.tsv`` (alone as ``make mutants-equiv``, 3 to 6 minutes with MUTANT_JOBS=2 on this machine), which use the equivalence passes of Yosys on the changed module, flattened with everything below it. Cells of the design and the mutant with the same inputs are merged before SAT is run, so only the logic behind the changed line is proved, and RAMs are merged as whole cells. Each proof shows that the paired signals of the design and the mutant, once equal for two cycles, stay equal, and it takes their equality after reset as given. They include ``m32``, which ``precoder`` kills, as a control whose proof must fail, and it fails at 4 of 5,095 points.
+``make mutants`` (MUTANT_JOBS=4, in ``.ci/run`` beside the proofs and coverage) applied the 66 deliberate test bugs of ``dv/mutants/mutants.tsv`` and killed 58, in 14 minutes with the proofs. Of the eight survivors, six are proved equivalent and two are waived as equivalent by reasoning. After the mutants, ``make mutants`` runs the proofs of ``dv/mutants/equiv.tsv`` (alone as ``make mutants-equiv``, the longest 384 s for ``m20``), which use the equivalence passes of Yosys on the changed module, flattened with everything below it. Cells of the design and the mutant with the same inputs are merged before SAT is run, so only the logic behind the changed line is proved, and RAMs are merged as whole cells. Each proof shows that the paired signals of the design and the mutant, once equal for two cycles, stay equal, and it takes their equality after reset as given. They include ``m32``, which ``precoder`` kills, as a control whose proof must fail, and it fails at 4 of 5,095 points.
 
 - Mutant ``m20`` is proved equivalent: the changed comparison differs only at a pivot of exactly 16 bits, where both forms give a shift of zero. ``make mutants-equiv`` proves ``kt_chol_factor`` with the mutant equal to the design. After the merge, the three bits of the shift are the only points left to SAT.
 - Mutant ``m30`` is proved equivalent: the wrong reset value of the packer's request-shown flag lasts into the first cycle after reset only. In that cycle the request register is empty by its own reset, and the flag only keeps a held request up, so ``wr.req_valid`` is unchanged, and from the next edge on the flag follows the same logic as in the design. ``make mutants-equiv`` proves ``kt_pack`` with the mutant equal to the design. The flag (``req_shown_q``) is left unpaired in the table, because it differs from the design's flag in that first cycle, and ``wr.req_valid`` is the only point left to SAT.
