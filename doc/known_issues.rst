@@ -36,6 +36,7 @@ Targets not met or not measured
 
 - A 270-RB adaptive job at 64 antennas and 8 layers takes 176,304 cycles with one DFT-s-OFDM layer and 214,997 with two (``make perf``, design figures), against 119,680 per CP-OFDM slot of 273 RBs. The second layer adds 38,693 cycles, about one point per cycle, but the first adds about 56,600. The rest is close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles), which is a reading of the figures and has not been measured.
 - Adaptive mode with every step promoted is to run no slower than exact mode. On the full carrier it takes 122,140 cycles alone against 121,680 (0.38% more) and 119,649 cycles per slot for two slots back to back against 119,613 (0.03% more), so ``make perf`` fails on both comparisons, and a 24-RB job takes 3.9% longer (``top_promotion_rate``, listed above). The other lines of ``make perf`` pass.
+- The ``make perf`` figures of the README come from a run on the merged RTL before three later changes: the write manager's event order and timer restart, the scratch reader's ready register, and the register-file choice of the RAM wrappers. None of them changes a cycle of a job without errors, as their unit tests show (``make test-dma_wr``, ``make test-dfts_pass``) and the RAM choice acts in synthesis only, but ``make perf`` has not been run again since.
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 32 ps to spare (``make synth``), but four units miss the clock on the unbuffered netlist, by up to 77.9 ps in the precoder. The full design has not been laid out. The section below gives the figures per unit.
 - No IDFT netlist is shown equivalent to its RTL. Split by unit on netlists synthesized alone, the output unit (``kt_idft_out``) is proved, and stages 0 and 3 ended undecided after 3,600 s and 2,700 s of wall time on a loaded machine, with a finding of a read past the end of a 42-entry table (``kt_idft_stage.sv``). Stages 1 and 2 were not run. The routed packer's check ended undecided after 1,200 s, and its reference holds unknown values on the read data of its line buffers that have not been traced.
 - A run of ``.ci/run`` on a clean clone took 36 minutes on this machine (8 cores), against the half hour it aims at. The steps were not timed one by one.
