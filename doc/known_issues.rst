@@ -271,6 +271,7 @@ Weaknesses
 - The step side of the small-matrix engine keeps R', W, two P buffers and two slots of A' and Z in flops, about 113 kbit, read by row and by column, where banked RAMs behind the wrappers are planned. It holds two requests at a time and adds no further subcarriers in flight.
 - At 16 layers adaptive mode is bound by the small-matrix engine: 129.4 cycles per subcarrier at (64, 16) against the Gram array's 82, and 24.7 at (64, 8) against 33 (``make test-sme_step``, both streams busy). Approximate mode takes 63.0, 62.9 and 66.6 cycles per subcarrier at (64, 8) for K = 1, 2 and 3, and 135.3, 180.3 and 230.5 at (64, 16), bound by the step intake and the initializer rather than by the array.
 - The scheduler's full-window test (``make test-sched``) answers steps with a behavioural responder, not with ``kt_sme_top``, so the absence of a wait cycle between the scheduler, the Cholesky engine and the shared array rests on the assertions of ``kt_sme_top_chk`` and on the top-level tests.
+- ``kt_sme_step.sv`` holds 1,000 lines and ``kt_pack.sv`` 824, past the size at which the house style splits a module. ``kt_bp_sched.sv``, ``kt_sme.sv`` and ``kt_idft_stage.sv`` are between 685 and 728 lines with their declarations and comments.
 - In approximate mode at 40 dB between layers, steps pass only at two layers or at low SNR in ``top_bound``. At four or eight layers and 30 dB every such step is promoted, so the bound is held there on few layers only. The bound monitor assumes that job IDs are unique within a run, which every test keeps.
 - The Cholesky engine has 80 complex MACs (five cores of 16 lanes) against the architecture's 32 to 48, and 660 kbit of context storage. Dropping cores alone does not reach that figure. ``make test-chol_rate`` measures 70.9 cycles per 16 x 16 inverse on five cores, about 355 cycles of one core, so three cores would need about 118 cycles against the 82 allowed. A reduction has to fill the lanes better. A lane stands for one row, and a factorization step of column j uses only the U - j lanes on and below the diagonal, so at U = 16 about a third of the lane cycles of the factorization carry a term. Packing two short steps into one pass would need a second read of the L and M RAMs per cycle, a rotator on their words, a tag per lane instead of per step in the tails, and an arbiter that pairs steps whose lane counts fit together. At U of 8 or less, half of the lanes of every core are idle, and two matrices could share a core on the two halves of its lanes. This has not been designed further.
 - The scheduler's window takes 534 kbit and its inverse store 147 kbit, against the architecture's 380 and 80, because the upper triangle is not packed.
