@@ -10,10 +10,10 @@ COV_VERILATOR_FLAGS := $(VERILATOR_FLAGS) --coverage-line --coverage-user
 #
 # Tests that never end a simulation with $finish, so they can write no coverage data: the model's
 # self-tests, case runs, conjugate check and header check are plain C++ or Python, every run of
-# bfm_checker_faults is meant to stop on an assertion, and top_smoke_fourstate and chol_fourstate
-# run in the four-state simulator.
-COV_NO_DATA := model_selftest model_idft_saturation model_cases float_model regs_header bfm_checker_faults \
-               top_smoke_fourstate chol_fourstate model_precoder_conjugate
+# bfm_checker_faults is meant to stop on an assertion, and top_smoke_fourstate, top_xstart and
+# chol_fourstate run in the four-state simulator.
+COV_NO_DATA := model_selftest model_idft_saturation model_idft_gathered model_cases float_model regs_header \
+               bfm_checker_faults top_smoke_fourstate top_xstart chol_fourstate model_precoder_conjugate
 
 # The top-level tests share one testbench build, the minimal-build tests (named top_min_*) and the
 # BFM tests (bfm_*) one each. Each group waits for its own build only, so that the top-level tests

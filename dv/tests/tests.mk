@@ -101,8 +101,9 @@ test-top_smoke_verilator:
 	$(call verilator_run,$(BUILD_DIR)/top_tb_smoke,kt_tb_top,$(TOP_SOURCES),+seed=$(SEED) +test=top_smoke, \
 	    $(KT_MODEL_DPI_FLAGS) -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0')
 
-# Reset from unknown state on the RTL, with the port checks of make netlist-xstart.
+# Reset from unknown state on the RTL, with the port checks of make netlist-xstart. It runs in the
+# four-state simulator whatever SIM says, because a two-state run has no unknown state to start from.
 TOP_TESTS += top_xstart
 .PHONY: test-top_xstart
 test-top_xstart:
-	$(call tb_run,$(BUILD_DIR)/top/$@,kt_tb_xstart,-f $(RTL_F) dv/tb/kt_tb_xstart.sv,,,)
+	$(call fourstate_run,$(BUILD_DIR)/top/$@,kt_tb_xstart,-f $(RTL_F) dv/tb/kt_tb_xstart.sv)
