@@ -39,7 +39,7 @@ Targets not met or not measured
 - The ``make perf`` figures of the README come from a run on the merged RTL before three later changes: the write manager's event order and timer restart, the scratch reader's ready register, and the register-file choice of the RAM wrappers. None of them changes a cycle of a job without errors, as their unit tests show (``make test-dma_wr``, ``make test-dfts_pass``) and the RAM choice acts in synthesis only, but ``make perf`` has not been run again since.
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 32 ps to spare (``make synth``), but four units miss the clock on the unbuffered netlist, by up to 77.9 ps in the precoder. The full design has not been laid out. The section below gives the figures per unit.
 - No IDFT netlist is shown equivalent to its RTL. Split by unit on netlists synthesized alone, the output unit (``kt_idft_out``) is proved, and stages 0 and 3 ended undecided after 3,600 s and 2,700 s of wall time on a loaded machine, with a finding of a read past the end of a 42-entry table (``kt_idft_stage.sv``). Stages 1 and 2 were not run. The routed packer's check ended undecided after 1,200 s, and its reference holds unknown values on the read data of its line buffers that have not been traced.
-- ``.ci/run`` is to take about half an hour. It now runs the proofs, the mutants and coverage side by side and prints the time of each step. In a clean-clone run on this machine (8 cores) lint took 50 s, elab 12 s, formal 379 s and mutants 704 s beside coverage, but the Verilator build of the top-level testbench with coverage had compiled only about a quarter of its 183 files after 22 minutes, so the run as a whole takes well over half an hour. That run was not timed to its end, and the coverage build now compiles with half the cores instead of two, which has not been timed.
+- ``.ci/run`` is to take about half an hour. It now runs the proofs, the mutants and coverage side by side and prints the time of each step. In a clean-clone run on this machine (8 cores) lint took 50 s, elab 12 s, formal 379 s and mutants 704 s beside coverage, but the Verilator build of the top-level testbench with coverage had compiled only about a quarter of its 183 files after 22 minutes, so the run as a whole takes well over half an hour. That compile takes its jobs from the jobserver of the coverage step, which had four jobs for every coverage build and test. The step now has one job per core, which has not been timed, and the run above was not timed to its end.
 - Unit layouts (``make pnr``) are not complete. Twelve units, the Gram array at 64 lanes and the scheduler among them, route with no rule error and no negative setup or hold slack at either corner. The transform pass stops in global routing, the small-matrix engine on its shared array has not been laid out, and the Cholesky core, the IDFT and the write manager were laid out on RTL from before their last changes. Two routed netlists are proved equal to their RTL on the current RTL (the demapper lane and the registers with the job queue), and the synthesized netlist of the top has not been simulated. The section "Layout of the units" below gives the figures.
 
 Coverage and mutants
