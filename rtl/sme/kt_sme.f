@@ -6,6 +6,12 @@ rtl/sme/kt_sme_dot.sv
 rtl/sme/kt_sme_step_norm.sv
 rtl/sme/kt_sme_step_test.sv
 rtl/sme/kt_sme_step_init.sv
+rtl/sme/kt_sme_step_bank.sv
+rtl/sme/kt_sme_step_herm.sv
 rtl/sme/kt_sme_step_load.sv
+rtl/sme/kt_sme_step_seq.sv
+rtl/sme/kt_sme_step_store.sv
+rtl/sme/kt_sme_step_out.sv
+rtl/sme/kt_sme_step_tail.sv
 rtl/sme/kt_sme_step.sv
 rtl/sme/kt_sme_top.sv

@@ -69,7 +69,7 @@ bind kt_sme_step kt_sme_step_chk u_sme_step_chk (
     .rsp_data          (rsp.data),
     .slot_full         (slot_full),
     .buf_busy          (buf_busy),
-    .compute_active    (seq_state != SeqIdle),
+    .compute_active    (seq_state != kt_sme_step_pkg::SeqIdle),
     .z_write_to_compute(u_load.pass_write && u_load.write_sel == comp_slot),
     .norm_in_valid     (valid2 && meta2.residual),
     .norm_sum_valid    (u_norm.valid4),
@@ -78,7 +78,38 @@ bind kt_sme_step kt_sme_step_chk u_sme_step_chk (
     .test_valid        (test_valid),
     .test_buffer       (test_buffer),
     .pass_read         (u_load.pass_read),
-    .pass_write        (u_load.pass_write)
+    .pass_write        (u_load.pass_write),
+    .start             (start),
+    .start_buf         (start_buf),
+    .out_ready         (out_ready),
+    .out_buf           (out_buf),
+    .free_event        (u_out.free_event),
+    .r_write           (r_write),
+    .r_write_ok        (meta1.ok),
+    .r_write_row       (meta1.row),
+    .rows_done         (rows_done),
+    .p_write           (p_write),
+    .p_write_first     (meta1.first),
+    .p_write_ok        (meta1.ok),
+    .p_write_row       (meta1.row),
+    .p_rows_written    (p_rows_written),
+    .p_rows_finished   (u_store.p_rows_finished),
+    .p_pass_read       (pass_read),
+    .p_pass_row        (pass_row[KtLayerW-1:0])
+);
+
+// Checker bind for the operand banks of the step engine.
+bind kt_sme_step_bank kt_sme_step_bank_chk #(
+    .WRITES(WRITES)
+) u_sme_step_bank_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .write     (write),
+    .write_row (write_row),
+    .read      (read),
+    .read_split(read_split),
+    .read_ok   (read_ok),
+    .read_row  (read_row)
 );
 
 // Checker bind for the shared product array.

@@ -1,6 +1,7 @@
 // Assertions and cover points for kt_sme_step, attached by bind.
 module kt_sme_step_chk
   import kt_pkg::*;
+  import kt_sme_step_pkg::*;
 (
     input logic                             clk,
     input logic                             rst_n,
@@ -31,7 +32,24 @@ module kt_sme_step_chk
     input logic                             test_valid,
     input logic                             test_buffer,
     input logic                             pass_read,  // intake pass reads a row
-    input logic                             pass_write  // and writes it two cycles later
+    input logic                             pass_write,  // and writes it two cycles later
+    input logic                             start,  // compute takes a request
+    input logic                             start_buf,
+    input logic                             out_ready,  // a row of P leaves
+    input logic                             out_buf,
+    input logic                             free_event,  // with the last row of its buffer
+    input logic                             r_write,
+    input logic         [    StepLanes-1:0] r_write_ok,
+    input logic         [    StepLanes-1:0][KtLayerW-1:0] r_write_row,
+    input logic         [   StepCountW-1:0] rows_done,
+    input logic                             p_write,
+    input logic                             p_write_first,
+    input logic         [    StepLanes-1:0] p_write_ok,
+    input logic         [    StepLanes-1:0][KtLayerW-1:0] p_write_row,
+    input logic         [   StepCountW-1:0] p_rows_written,
+    input logic         [   StepCountW-1:0] p_rows_finished,
+    input logic                             p_pass_read,  // copy of P into W
+    input logic         [     KtLayerW-1:0] p_pass_row
 );
 
   localparam int Pending = 8;
@@ -213,6 +231,73 @@ module kt_sme_step_chk
   a_z_written_before_compute :
   assert property (compute_active |-> !z_write_to_compute);
 
+  // RESULT SPACE
+  // Compute takes a request only into a free P buffer, and a finished
+  // result leaves row by row without a gap, because the response link has
+  // no back-pressure. So no step waits on the scheduler, the Cholesky
+  // engine, the SME, the demapper or the packer once it is taken.
+  a_start_result_reserved :
+  assert property (start |-> !buf_busy[start_buf]);
+
+  a_start_reserves :
+  assert property (start |=> buf_busy[$past(start_buf)]);
+
+  a_result_leaves :
+  assert property (out_ready && !free_event |=> out_ready && out_buf == $past(out_buf));
+
+  a_result_freed :
+  assert property (free_event |=> !buf_busy[$past(out_buf)]);
+
+  // STORAGE
+  // Rows of R' and P gather in four line registers, so an entry may not
+  // reach a line whose earlier row has not reached the banks, though it may
+  // in the cycle that row is written. P rows reach the banks in order, and
+  // the copy into W reads written rows only.
+  for (genvar l = 0; l < StepLanes; l++) begin : g_lane
+    a_r_line_free :
+    assert property (r_write && r_write_ok[l] |-> StepCountW'(r_write_row[l]) < rows_done + StepCountW'(4));
+
+    a_p_line_free :
+    assert property (p_write && p_write_ok[l] |-> StepCountW'(p_write_row[l]) < p_rows_written
+                     + ((p_rows_written < p_rows_finished) ? StepCountW'(5) : StepCountW'(4)));
+  end
+
+  a_p_term_drained :
+  assert property (p_write && p_write_first |-> p_rows_written == p_rows_finished);
+
+  a_p_pass_written :
+  assert property (p_pass_read |-> StepCountW'(p_pass_row) < p_rows_written);
+
+  // HERMITIAN INPUTS
+  // Compute reads conj(Z) for the columns of Z and a row of A' for a column,
+  // so A' must have a real diagonal and a base must be Hermitian entry for
+  // entry, its diagonal real.
+  kt_cm18_t [KtMaxLayers-1:0] base_rows[KtMaxLayers];
+
+  always_ff @(posedge clk) begin
+    if (req_accept && req_base) begin
+      base_rows[req_row] <= req_data;
+    end
+  end
+
+  a_req_diagonal_real :
+  assert property (req_accept |-> req_data[req_row].q == '0);
+
+  logic base_matches;
+
+  always_comb begin
+    base_matches = 1'b1;
+    for (int j = 0; j < KtMaxLayers; j++) begin
+      if (j < int'(req_row) && (req_data[j].i != base_rows[j][req_row].i
+                                || req_data[j].q != -base_rows[j][req_row].q)) begin
+        base_matches = 1'b0;
+      end
+    end
+  end
+
+  a_base_hermitian :
+  assert property (req_accept && req_base |-> base_matches);
+
   // COVERAGE
   c_pass :
   cover property (rsp_valid && rsp_last && rsp_info.pass);
@@ -231,6 +316,12 @@ module kt_sme_step_chk
 
   c_both_buffers :
   cover property (buf_busy == 2'b11 && slot_full != '0);
+
+  c_chained_start :
+  cover property (start && compute_active);
+
+  c_rows_finished_together :
+  cover property (p_write && p_rows_finished > p_rows_written + StepCountW'(2));
 
   c_sixteen_layers :
   cover property (rsp_valid && rsp_info.pass && rsp_row == 4'd15);

@@ -13,7 +13,9 @@ module kt_sme_step_init
     input  logic        [                       4:0] layers,
     input  logic                                     per_layer,  // Initialization 2
     input  logic        [                AlphaW-1:0] alpha,      // ALPHA, zero for alpha^opt
-    input  kt_row_t     [KtMaxLayers-1:0]            a_rows,
+    output logic                                     row_read,   // row of A', a cycle later
+    output logic        [                KtLayerW-1:0] row_index,
+    input  kt_row_t                                  row_data,
     input  logic        [KtMaxLayers-1:0][KtLayerExpW-1:0] layer_exp,
     output logic                                     done,
     output logic        [                    CW-1:0] c_value    [KtMaxLayers],
@@ -83,8 +85,10 @@ module kt_sme_step_init
 
   assign feed_valid = state == InitRows && feed < CountW'(layers);
   assign feed_layer = feed[KtLayerW-1:0];
-  assign diag = (a_rows[feed_layer][feed_layer].i < KtMantW'(DiagMin)) ? (KtMantW - 1)'(DiagMin)
-                                                                      : a_rows[feed_layer][feed_layer].i[KtMantW-2:0];
+  assign row_read = feed_valid;
+  assign row_index = feed_layer;
+  assign diag = (row_data[taken_layer].i < KtMantW'(DiagMin)) ? (KtMantW - 1)'(DiagMin)
+                                                             : row_data[taken_layer].i[KtMantW-2:0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -94,16 +98,19 @@ module kt_sme_step_init
     end
   end
 
+  // The row arrives from the intake's RAM a cycle after its read.
   always_ff @(posedge clk) begin
     taken_layer <= feed_layer;
-    taken_diag <= diag;
+  end
+
+  assign taken_diag = diag;
+
+  always_comb begin
     for (int j = 0; j < Layers; j++) begin
-      kt_cm18_t entry;
-      entry = (j < int'(layers)) ? a_rows[feed_layer][j] : '0;
-      if (j == int'(feed_layer)) begin
-        entry.q = '0;
+      taken_row[j] = (j < int'(layers)) ? row_data[j] : '0;
+      if (j == int'(taken_layer)) begin
+        taken_row[j].q = '0;
       end
-      taken_row[j] <= entry;
     end
   end
 
@@ -235,8 +242,8 @@ module kt_sme_step_init
       ra_value[ra_tag[KtLayerW+QW-1:QW]] <= ra;
       qa_value[ra_tag[KtLayerW+QW-1:QW]] <= ra_tag[QW-1:0];
     end
-    if (feed_valid) begin
-      a_value[feed_layer] <= diag;
+    if (row_taken) begin
+      a_value[taken_layer] <= taken_diag;
     end
   end
 

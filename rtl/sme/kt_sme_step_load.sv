@@ -2,15 +2,25 @@
 module kt_sme_step_load
   import kt_pkg::*;
   import kt_sme_step_pkg::*;
-(
+#(
+    parameter int FLOP_MAX_BITS = 4096
+) (
     input  logic                         clk,
     input  logic                         rst_n,
            kt_ctx_if.user                ctx,
            kt_step_if.dst                req,
     output logic          [         1:0] slot_full,
     output kt_step_slot_t                slot_info  [2],
-    output kt_row_t       [1:0][KtMaxLayers-1:0] a_mat,
-    output kt_row_t       [1:0][KtMaxLayers-1:0] z_mat,
+    // rows of A' and of conj(Z) for compute, a cycle after the read
+    input  logic                         a_read,
+    input  logic                         z_read,
+    input  logic                         read_slot,
+    input  logic                         read_split,
+    input  logic          [StepLanes-1:0] read_ok,
+    input  logic          [StepLanes-1:0][KtLayerW-1:0] a_read_row,
+    input  logic          [StepLanes-1:0][KtLayerW-1:0] z_read_row,
+    output kt_row_t                      a_rows     [StepLanes],
+    output kt_row_t                      z_columns  [StepLanes],
     input  logic                         release_valid,
     input  logic                         release_slot
 );
@@ -20,6 +30,7 @@ module kt_sme_step_load
   localparam int DiffW = 8;  // d_i and Lz terms, signed
   localparam int LzWait = 2;
   localparam int LzGroups = 4;  // of 8 terms each
+
 
   typedef enum logic [1:0] {
     SlotFree,
@@ -51,10 +62,11 @@ module kt_sme_step_load
   logic shift_sel;
   logic shift_last;
   logic [KtLayerW-1:0] write_row;
+  logic [KtLayerW-1:0] read_row;  // of the pass
+  logic [KtLayerW-1:0] shift_row;
   logic write_sel;
   logic signed [ExpW-1:0] pass_exp;
-  kt_row_t pass_data;
-  kt_row_t write_conj;  // conjugates of pass_data
+  kt_row_t z_write_data;  // a row of conj(Z)
 
   assign row_info = req.info;
   assign row_layers = row_info.gram.flags.layers;
@@ -126,9 +138,13 @@ module kt_sme_step_load
   end
 
   // ROW WRITES
-  // A' keeps both triangles and the base rows land in Z for the pass. Entries
-  // at and above U are zero, and rows at and above U are masked where read.
+  // The rows of A' take their upper triangle into the skewed banks, from
+  // which the initializer and the pass read full rows. A base row is kept
+  // whole, but below the diagonal as its conjugate, so that every entry
+  // holds the upper-triangle value of the Hermitian base. Entries at and
+  // above U are zero, and rows at and above U are masked where read.
   kt_row_t row_masked;
+  kt_row_t base_masked;
   logic [KtLayerW-1:0] row_index;
 
   assign row_index = req.row;
@@ -136,38 +152,108 @@ module kt_sme_step_load
   always_comb begin
     for (int j = 0; j < Layers; j++) begin
       row_masked[j] = (j < int'(row_layers)) ? req.data[j] : '0;
+      base_masked[j] = (j < int'(row_index)) ? conj18(row_masked[j]) : row_masked[j];
     end
   end
 
+  logic upper_read;
+  logic [KtLayerW-1:0] upper_read_row;
+  logic [KtLayerW-1:0] upper_row;
+  kt_row_t upper_data;
+  kt_row_t a_full;  // row of A' with its lower part
+
+  kt_sme_step_herm #(
+      .ENTRY_WIDTH  ($bits(kt_cm18_t)),
+      .FLOP_MAX_BITS(FLOP_MAX_BITS)
+  ) u_upper (
+      .clk       (clk),
+      .write     (accept && !req.base),
+      .write_row (row_index),
+      .write_data(row_masked),
+      .read      (upper_read),
+      .read_row  (upper_read_row),
+      .read_data (upper_data)
+  );
+
   always_ff @(posedge clk) begin
-    if (accept && !req.base) begin
-      for (int j = 0; j < Layers; j++) begin
-        if (j >= int'(row_index)) begin
-          a_mat[load_sel][row_index][j] <= row_masked[j];
-        end
-        if (j > int'(row_index)) begin
-          a_mat[load_sel][j][row_index] <= conj18(row_masked[j]);
-        end
-      end
-    end
-    if (accept && req.base) begin
-      for (int j = 0; j < Layers; j++) begin
-        if (j >= int'(row_index)) begin
-          z_mat[load_sel][row_index][j] <= row_masked[j];
-        end
-      end
-    end
-    if (pass_write) begin
-      for (int j = 0; j < Layers; j++) begin
-        if (j >= int'(write_row)) begin
-          z_mat[write_sel][write_row][j] <= pass_data[j];
-        end
-        if (j > int'(write_row)) begin
-          z_mat[write_sel][j][write_row] <= write_conj[j];
-        end
-      end
+    if (upper_read) begin
+      upper_row <= upper_read_row;
     end
   end
+
+  always_comb begin
+    for (int j = 0; j < Layers; j++) begin
+      a_full[j] = (j < int'(upper_row)) ? conj18(upper_data[j]) : upper_data[j];
+    end
+  end
+
+  logic base_read;
+  kt_row_t base_data;
+
+  kt_ram_1r1w #(
+      .WIDTH        ($bits(kt_row_t)),
+      .DEPTH        (Layers),
+      .FLOP_MAX_BITS(FLOP_MAX_BITS)
+  ) u_base (
+      .clk    (clk),
+      .rd_en  (base_read),
+      .rd_addr(read_row),
+      .rd_data(base_data),
+      .wr_en  (accept && req.base),
+      .wr_addr(row_index),
+      .wr_data(base_masked)
+  );
+
+  // A' AND Z FOR COMPUTE
+  // Both slots of each sit in one set of banks. A' is written as the pass
+  // reads its rows, conj(Z) as the pass writes them.
+  logic [0:0][KtLayerW-1:0] a_write_row;
+  logic [0:0][KtLayerW-1:0] z_write_row;
+  kt_row_t a_write_data[1];
+  kt_row_t z_write_rows[1];
+
+  assign a_write_row[0] = shift_row;
+  assign a_write_data[0] = a_full;
+  assign z_write_row[0] = write_row;
+  assign z_write_rows[0] = z_write_data;
+
+  kt_sme_step_bank #(
+      .SETS         (2),
+      .WRITES       (1),
+      .FLOP_MAX_BITS(FLOP_MAX_BITS)
+  ) u_a_bank (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write     (shift_valid),
+      .write_set (shift_sel),
+      .write_row (a_write_row),
+      .write_data(a_write_data),
+      .read      (a_read),
+      .read_set  (read_slot),
+      .read_split(read_split),
+      .read_ok   (read_ok),
+      .read_row  (a_read_row),
+      .read_data (a_rows)
+  );
+
+  kt_sme_step_bank #(
+      .SETS         (2),
+      .WRITES       (1),
+      .FLOP_MAX_BITS(FLOP_MAX_BITS)
+  ) u_z_bank (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write     (pass_write),
+      .write_set (write_sel),
+      .write_row (z_write_row),
+      .write_data(z_write_rows),
+      .read      (z_read),
+      .read_set  (read_slot),
+      .read_split(read_split),
+      .read_ok   (read_ok),
+      .read_row  (z_read_row),
+      .read_data (z_columns)
+  );
 
   // LZ OF THE BASE
   // Lz = max of nbits(fold(Xc_ij)) + d_i + d_j over the upper triangle,
@@ -260,7 +346,13 @@ module kt_sme_step_load
   logic signed [7:0] v_value[Layers];
   logic signed [7:0] init_lz;
 
+  logic init_row_read;
+  logic [KtLayerW-1:0] init_row_index;
+
   assign init_start = accept && req.last && row_info.approx;
+  assign upper_read = pass_read || init_row_read;
+  assign upper_read_row = pass_read ? read_row : init_row_index;
+  assign base_read = pass_read;
 
   kt_sme_step_init u_init (
       .clk      (clk),
@@ -269,7 +361,9 @@ module kt_sme_step_load
       .layers   (layers),
       .per_layer(init_per_layer),
       .alpha    (alpha),
-      .a_rows   (a_mat[load_sel]),
+      .row_read (init_row_read),
+      .row_index(init_row_index),
+      .row_data (a_full),
       .layer_exp(slot_info[load_sel].layer_exp),
       .done     (init_finished),
       .c_value  (c_value),
@@ -317,19 +411,18 @@ module kt_sme_step_load
   end
 
   // PASS
-  // One row of Z per cycle, in three stages: the row and its shift amounts,
-  // the shifts, then the rounding increments and the writes. The load moves
-  // on to the other slot after the first stage of the last row, and the
-  // request constants can change at the end of the next cycle, when the
-  // first row of a new request is taken, so no stage after the second reads
-  // them. The slot is marked full with ze at the second stage of the last
-  // row. Its last row of Z lands a cycle later, and the step engine reads
-  // the first row two cycles after the slot is full.
+  // One row of Z per cycle, in three stages: the reads of the base row and
+  // of the row of A' with the shift amounts, the shifts, then the rounding
+  // increments and the writes. The row of A' is written into compute's
+  // banks at the second stage. The load moves on to the other slot after
+  // the first stage of the last row, and the request constants can change
+  // at the end of the next cycle, when the first row of a new request is
+  // taken, so no stage after the second reads them. The slot is marked full
+  // with ze at the second stage of the last row. Its last row of Z lands a
+  // cycle later, as compute may read rows of Z below U - 1 for its first
+  // group, and the later groups read after that.
   localparam int AmountW = ExpW + 2;
 
-  logic [KtLayerW-1:0] read_row;
-  logic [KtLayerW-1:0] shift_row;
-  kt_row_t shift_raw;
   // one copy of each shift amount per component, for the fan-out
   (* keep *) logic signed [AmountW-1:0] shift_i[Layers];
   (* keep *) logic signed [AmountW-1:0] shift_q[Layers];
@@ -357,7 +450,6 @@ module kt_sme_step_load
       shift_row <= read_row;
       shift_sel <= load_sel;
       shift_last <= pass_end;
-      shift_raw <= z_mat[load_sel][read_row];
       for (int j = 0; j < Layers; j++) begin
         logic signed [AmountW-1:0] shift;
         shift = AmountW'(shared) - AmountW'(diff[read_row]) - AmountW'(diff[j]);
@@ -383,14 +475,15 @@ module kt_sme_step_load
           shift_part[j].i = c_part;
         end
       end else if (lz_any) begin
-        shift_part[j].i = round_part(wide_t'(shift_raw[j].i), int'(shift_i[j]));
-        shift_part[j].q = round_part(wide_t'(shift_raw[j].q), int'(shift_q[j]));
+        shift_part[j].i = round_part(wide_t'(base_data[j].i), int'(shift_i[j]));
+        shift_part[j].q = round_part(wide_t'(base_data[j].q), int'(shift_q[j]));
       end
     end
   end
 
-  // Each entry of Z is written as it is and, below the diagonal, as its
-  // conjugate, so the imaginary part has both increments.
+  // Row i of conj(Z) takes the conjugate of the rounded entries at and
+  // above the diagonal and the entries below it as they are, since those
+  // were rounded from the upper-triangle values.
   kt_part_row_t write_part;
 
   always_ff @(posedge clk) begin
@@ -401,12 +494,10 @@ module kt_sme_step_load
     end
   end
 
-  assign pass_data = sum_row(write_part);
-
   always_comb begin
     for (int j = 0; j < Layers; j++) begin
-      write_conj[j].i = part_sum(write_part[j].i);
-      write_conj[j].q = part_sum(flip_part(write_part[j].q, 1'b1));
+      z_write_data[j].i = part_sum(write_part[j].i);
+      z_write_data[j].q = part_sum(flip_part(write_part[j].q, j >= int'(write_row)));
     end
   end
 

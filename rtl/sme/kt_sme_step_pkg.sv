@@ -15,6 +15,9 @@ package kt_sme_step_pkg;
   localparam int MantMax = (1 << (KtMantW - 1)) - 1;
   localparam int ZeroBelow = 20;  // we_k may not fall below ze - 20
   localparam int AlphaW = 16;
+  localparam int StepCountW = KtLayerW + 1;  // row and layer counts up to U
+  localparam int StepBitsW = 7;  // nbits of a P component
+  localparam int StepWeightW = 8;  // h of the norm, signed
 
   typedef logic signed [WideW-1:0] wide_t;
   typedef kt_cm18_t [KtMaxLayers-1:0] kt_row_t;
@@ -28,6 +31,46 @@ package kt_sme_step_pkg;
     logic signed [DotW-1:0] q;
     logic signed [DotW-1:0] i;
   } kt_cdot_t;
+
+  // SEQUENCER
+  typedef enum logic [2:0] {
+    SeqIdle,
+    SeqResidual,  // entries of T
+    SeqTerm,  // upper-triangle entries of P
+    SeqWaitTerm,  // L of a term that is not the last
+    SeqPass,  // P rounded into W
+    SeqPassWait
+  } kt_step_seq_e;
+
+  // A group of entries, held in registers while it waits for the array.
+  typedef struct packed {
+    logic [StepLanes-1:0][KtLayerW-1:0] row;
+    logic [StepLanes-1:0][KtLayerW-1:0] col;
+    logic [StepLanes-1:0]               ok;
+    logic [StepLanes-1:0]               row_end;   // last entry of its row
+    logic [StepCountW-1:0]              need_row;  // row of the last entry
+    logic [StepCountW-1:0]              next_row;  // first entry of the next group
+    logic [StepCountW-1:0]              next_col;
+    logic                               first;
+    logic                               last;
+  } kt_step_group_t;
+
+  // An issued group as it passes the dot products and the stages behind them.
+  typedef struct packed {
+    logic [StepLanes-1:0]                    ok;
+    logic [StepLanes-1:0]                    row_end;   // last entry of its row
+    logic [StepLanes-1:0][KtLayerW-1:0]      row;
+    logic [StepLanes-1:0][KtLayerW-1:0]      col;
+    logic                                residual;  // else a Neumann term
+    logic                                buffer;
+    logic                                first;
+    logic                                last;
+    logic                                final_term;
+    logic [4:0]                          layers;
+    logic signed [ExpW-1:0]              shift;     // -ze for T, we - ze - 17 for P
+    kt_cm18_t [StepLanes-1:0]                z_value;   // Z_ij for P
+    logic signed [StepLanes-1:0][StepWeightW-1:0] weight;   // h for the norm
+  } kt_step_meta_t;
 
   // one request as the load stage hands it on
   typedef struct packed {
@@ -145,6 +188,29 @@ package kt_sme_step_pkg;
       end
     end
     return bits;
+  endfunction
+
+  // Hermitian row of P, rounded by nbits - 17. Row i takes P_ij for j >= i
+  // and conj(P_ji) below the diagonal, where the conjugate is taken after the
+  // rounding, as the triangle above was rounded. With conjugate set the row
+  // is conj(P_i), which is column i. The increment is left to sum_row.
+  function automatic kt_part_row_t round_row(kt_cp_t raw[KtMaxLayers], logic [KtLayerW-1:0] row,
+                                             logic [StepBitsW-1:0] bits, logic [4:0] layers,
+                                             logic conjugate);
+    kt_part_row_t result;
+    int shift;
+    shift = int'(bits) - 17;
+    for (int j = 0; j < KtMaxLayers; j++) begin
+      result[j].i = round_part(wide_t'(raw[j].i), shift);
+      result[j].q = flip_part(round_part(wide_t'(raw[j].q), shift), (j < int'(row)) != conjugate);
+      if (j == int'(row)) begin
+        result[j].q = '0;
+      end
+      if (j >= int'(layers)) begin
+        result[j] = '0;
+      end
+    end
+    return result;
   endfunction
 
   function automatic kt_cm18_t conj18(kt_cm18_t value);
