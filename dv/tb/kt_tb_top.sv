@@ -7,67 +7,7 @@ module kt_tb_top #(
   import kt_tb_pkg::*;
 
   // PORTS
-  logic                    clk;
-  logic                    rst_n;
-  logic                    apb_psel;
-  logic                    apb_penable;
-  logic                    apb_pwrite;
-  logic [            11:0] apb_paddr;
-  logic [            31:0] apb_pwdata;
-  logic [             3:0] apb_pstrb;
-  logic [             2:0] apb_pprot;
-  logic [            31:0] apb_prdata;
-  logic                    apb_pready;
-  logic                    apb_pslverr;
-  logic                    smp_arvalid;
-  logic                    smp_arready;
-  logic [    KtAxiIdW-1:0] smp_arid;
-  logic [     KtAddrW-1:0] smp_araddr;
-  logic [             7:0] smp_arlen;
-  logic [             2:0] smp_arsize;
-  logic [             1:0] smp_arburst;
-  logic [             3:0] smp_arcache;
-  logic [             2:0] smp_arprot;
-  logic                    smp_rvalid;
-  logic                    smp_rready;
-  logic [    KtAxiIdW-1:0] smp_rid;
-  logic [  KtSmpDataW-1:0] smp_rdata;
-  logic [             1:0] smp_rresp;
-  logic                    smp_rlast;
-  logic                    chn_arvalid;
-  logic                    chn_arready;
-  logic [    KtAxiIdW-1:0] chn_arid;
-  logic [     KtAddrW-1:0] chn_araddr;
-  logic [             7:0] chn_arlen;
-  logic [             2:0] chn_arsize;
-  logic [             1:0] chn_arburst;
-  logic [             3:0] chn_arcache;
-  logic [             2:0] chn_arprot;
-  logic                    chn_rvalid;
-  logic                    chn_rready;
-  logic [    KtAxiIdW-1:0] chn_rid;
-  logic [  KtChnDataW-1:0] chn_rdata;
-  logic [             1:0] chn_rresp;
-  logic                    chn_rlast;
-  logic                    wr_awvalid;
-  logic                    wr_awready;
-  logic [    KtAxiIdW-1:0] wr_awid;
-  logic [     KtAddrW-1:0] wr_awaddr;
-  logic [             7:0] wr_awlen;
-  logic [             2:0] wr_awsize;
-  logic [             1:0] wr_awburst;
-  logic [             3:0] wr_awcache;
-  logic [             2:0] wr_awprot;
-  logic                    wr_wvalid;
-  logic                    wr_wready;
-  logic [   KtWrDataW-1:0] wr_wdata;
-  logic [ KtWrDataW/8-1:0] wr_wstrb;
-  logic                    wr_wlast;
-  logic                    wr_bvalid;
-  logic                    wr_bready;
-  logic [    KtAxiIdW-1:0] wr_bid;
-  logic [             1:0] wr_bresp;
-  logic                    irq;
+`include "kt_tb_ports.svh"
 
   // DESIGN AND BUS MODELS
   kt_tb_clkrst u_clkrst (.*);
@@ -106,6 +46,14 @@ module kt_tb_top #(
   string           test_name = "top_smoke";
 
   always @(posedge clk) cycle++;
+
+  // PROGRESS
+  // +progress=N prints the cycle every N cycles, which times a slow run such as one on a netlist.
+  int unsigned progress = 0;
+
+  initial void'($value$plusargs("progress=%d", progress));
+
+  always @(posedge clk) if (progress != 0 && cycle % progress == 0) $display("[tb] cycle %0d", cycle);
 
   // REPORTING
   function automatic void fail(input string text);

@@ -106,4 +106,4 @@ test-top_smoke_verilator:
 TOP_TESTS += top_xstart
 .PHONY: test-top_xstart
 test-top_xstart:
-	$(call fourstate_run,$(BUILD_DIR)/top/$@,kt_tb_xstart,-f $(RTL_F) dv/tb/kt_tb_xstart.sv)
+	$(call fourstate_run,$(BUILD_DIR)/top/$@,kt_tb_xstart,-f $(RTL_F) +incdir+dv/tb dv/tb/kt_tb_xstart.sv)
