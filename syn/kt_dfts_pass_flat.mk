@@ -1,5 +1,8 @@
-# The IDFT inside the pass holds twenty 2048 x 39 bank macros of 166.6 um
-# height, as in kt_idft_flat, and the scratch reader adds its read buffer, so
-# the core is a little larger than the IDFT's own.
+# The pass holds 260 RAM macros of 128 x 64 in the IDFT and 23 register
+# files of 32 x 46 in the scratch reader, each with its pins along one edge.
+# The macro placer packs them about 2 um apart with most pin edges facing
+# the next macro, where the gaps cannot take the pins' wires, so the macros
+# are placed in columns whose pin edges face channels of standard cells.
 export DIE_AREA  = 0 0 540 540
 export CORE_AREA = 5 5 535 535
+export MACRO_PLACEMENT_TCL = $(dir $(SDC_FILE))macro_columns.tcl
