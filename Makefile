@@ -28,6 +28,13 @@ verilator_run = $(VERILATOR) $(VERILATOR_FLAGS) $(5) --top-module $(2) -Mdir $(1
 UNIT_TESTS :=
 TOP_TESTS  :=
 
+# The longest tests start first, so that the run does not end on one of them alone. The list only
+# orders the run, and every test of UNIT_TESTS and TOP_TESTS runs whether it is named here or not.
+TEST_FIRST := top_smoke_verilator top_corners top_accuracy_modes sched_sme top_dfts top_dfts_deadlock top_dfts_backpressure \
+              top_precoder_abort bfm_selftest model_cases top_precoder top_dfts_fence top_accuracy top_modes \
+              top_review_modes top_boundary_step top_port_fatal top_bound top_precoder_backpressure top_robustness \
+              top_errors top_dfts_errors top_min_regs top_random
+
 .PHONY: all test lint lint-default lint-min lint-idft lint-precoder check-tools clean
 all: lint test
 
@@ -42,8 +49,10 @@ include $(wildcard dv/tests/faults.mk)
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
+# TEST_JOBS sets how many tests run at once, by default half the cores.
 test:
-	python3 dv/run_tests.py --build $(BUILD_DIR) $(UNIT_TESTS) $(TOP_TESTS)
+	python3 dv/run_tests.py --build $(BUILD_DIR) $(if $(TEST_JOBS),--jobs $(TEST_JOBS)) --first '$(TEST_FIRST)' \
+	    $(UNIT_TESTS) $(TOP_TESTS)
 
 # LINT
 # Verilator waivers are in rtl/lint.vlt, each with its reason. Two slang warnings are off:
@@ -74,17 +83,23 @@ lint-precoder:
 	slang --top precoder_lint_top $(PRECODER_SOURCES) $(PRECODER_UNIT_DIR)/precoder_lint_top.sv $(SLANG_FLAGS)
 
 # MUTANTS
-# Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the tree.
-.PHONY: mutants mutants-equiv
-mutants:
-	python3 dv/mutants/run.py --work $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS)
-	python3 dv/mutants/equiv.py --work $(BUILD_DIR)/mutants/equiv --jobs $(MUTANT_JOBS)
+# Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the tree. The runs and the
+# proofs do not depend on each other, so make -j runs them side by side.
+.PHONY: mutants mutants-run mutants-equiv
+mutants: mutants-run mutants-equiv
+
+mutants-run:
+	python3 dv/mutants/run.py --work $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
 
 # Survivors shown equivalent to the design, from dv/mutants/equiv.tsv.
 mutants-equiv:
-	python3 dv/mutants/equiv.py --work $(BUILD_DIR)/mutants/equiv --jobs $(MUTANT_JOBS)
+	python3 dv/mutants/equiv.py --work $(BUILD_DIR)/mutants/equiv --jobs $(MUTANT_JOBS) --timeout $(EQUIV_TIMEOUT)
 
-MUTANT_JOBS ?= 4
+# Wall-clock limits in seconds for one mutant's test and for one equivalence proof. A run that hits
+# its limit has no verdict and fails the target.
+MUTANT_JOBS    ?= 4
+MUTANT_TIMEOUT ?= 900
+EQUIV_TIMEOUT  ?= 1200
 
 check-tools: tools-check
 	@for tool in $(VERILATOR) slang python3 g++; do command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done

@@ -7,6 +7,8 @@ FORMAL_PROOFS := sched:bmc sched:progress sched:promote sched:cover_abort sched:
 
 .PHONY: formal
 # sched:progress takes about 400 s of CPU alone, and CI runs the proofs beside coverage and mutants,
-# so each task may take 30 minutes of wall time before it counts as failed.
+# so each task may take 30 minutes of wall time before it counts as failed, and more on a machine
+# with few cores.
+FORMAL_TIMEOUT ?= 1800
 formal:
-	python3 dv/formal/run_formal.py --build $(BUILD_DIR)/formal --jobs $(JOBS) --timeout 1800 $(FORMAL_PROOFS)
+	python3 dv/formal/run_formal.py --build $(BUILD_DIR)/formal --jobs $(JOBS) --timeout $(FORMAL_TIMEOUT) $(FORMAL_PROOFS)
