@@ -142,22 +142,31 @@ fourstate_run = $(TOOLS_DIR)/fourstate_run.sh $(1) $(2) '$(6)' $(SEED) $(3) $(4)
 NETLIST_PARAMS ?= KT_GRAM_LANES=64
 NETLIST_DIR    ?= $(BUILD_DIR)/netlist
 NETLIST        ?= $(NETLIST_DIR)/kt_mud.v
+# The flat netlist of the top ran out of memory past 13 GB, so every module
+# (NETLIST_KEEP=all) or the modules named are kept with the ports of their
+# text. Each is then built on its own, once for all its instances, and nothing
+# is optimised across their borders.
+NETLIST_KEEP   ?= all
+netlist_keep    = $(if $(filter all,$(NETLIST_KEEP)),--hierarchical,$(addprefix --keep ,$(NETLIST_KEEP))) \
+                  $(if $(NETLIST_KEEP),--keep-ports)
 
 NETLIST_TEST   ?= top_smoke
+NETLIST_PROGRESS ?= 50
 ASAP7_CELLS    := $(ASAP7_DIR)/verilog/stdcell
 netlist_run     = $(TOOLS_DIR)/netlist_run.sh $(1) $(2) $(NETLIST) $(ASAP7_CELLS) $(SEED) $(JOBS) $(3) $(4)
 
 .PHONY: netlist netlist-xstart netlist-test
 netlist:
 	@mkdir -p $(NETLIST_DIR)
-	@$(call gatesyn_run,$(NETLIST_DIR)/kt_mud,kt_mud,$(RTL_F),$(NETLIST_PARAMS))
+	@$(call gatesyn_run,$(NETLIST_DIR)/kt_mud,kt_mud,$(RTL_F),$(NETLIST_PARAMS), \
+	  $(netlist_keep))
 
 netlist-xstart:
 	@$(call netlist_run,$(NETLIST_DIR)/xstart,kt_tb_xstart,'\[xstart\] PASSED',-f dv/tb/kt_tb_xstart.f)
 
 netlist-test:
 	@$(call netlist_run,$(NETLIST_DIR)/$(NETLIST_TEST),kt_tb_top,'\[tb\] $(NETLIST_TEST) PASSED', \
-	  -f dv/tb/kt_tb_netlist.f -f $(TOP_TB_DPI) +seed=$(SEED) +test=$(NETLIST_TEST))
+	  -f dv/tb/kt_tb_netlist.f -f $(TOP_TB_DPI) +seed=$(SEED) +test=$(NETLIST_TEST) +progress=$(NETLIST_PROGRESS))
 
 # EQUIVALENCE
 # The checker refuses inputs in its working folder and paths through links,
