@@ -323,6 +323,35 @@ We keep every wait one way, so no cycle can form between the window, the store a
 
 The bound checker (``kt_bp_sched_chk``) asserts each of these waits. ``make test-sched`` fills the window with SME output held off and every step failing, at 8 and 16 layers in both modes, and checks that everything drains in order. Slots whose job is aborted are dropped in window order once no engine owes them a result.
 
+``make test-sched_sme`` runs the scheduler against ``kt_sme_top`` at 64 antennas, first at 8 and then at 16 layers. The Gram side sends jobs whose ingress and Gram outputs come from the bit-true model, on channels with a delay spread, and the Cholesky side answers each request with the model's inverse of the A' it carried, after 15U to 25U cycles and with at most 15 requests in flight. Every mode runs as two jobs back to back, each longer than the window: exact, adaptive at S = 12, 6, 4 and 3, approximate with K = 1, 2 and 3 and both initializers, and adaptive with tau = 0, which promotes every step. Each pair runs once with the RE sink always ready and once under stress, with gaps on the Gram link, ready withheld at random on the RE and record links and the RE sink held off for 1,500 cycles. A last phase aborts one job after three of its subcarriers have retired and another halfway through its Gram rows. The test compares the step requests and results, the promotion decisions, the inverses and information on the SME link and every beat and record bit for bit with the model, whose own job flow gives the same equalized symbols and step results. A subcarrier must retire exactly once and in order, a cycle watchdog ends a hung run, and so does any stretch of 4,000 cycles without a handshake on any link while outputs are owed. With the RE sink always ready it measured these rates from the eighth retirement of the first job to the end of the second (``SEED=1``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - (64, 8), cycles per subcarrier
+     - (64, 16), cycles per subcarrier
+   * - exact
+     - 24.0
+     - 58.0
+   * - adaptive, S = 12 and 6
+     - 27.7
+     - 136.6
+   * - approximate, K = 1
+     - 56.6
+     - 145.5
+   * - approximate, K = 2
+     - 57.2
+     - 187.0
+   * - approximate, K = 3
+     - 65.0
+     - 253.2
+   * - every step promoted
+     - 27.4
+     - 139.0
+
+In adaptive and approximate mode the figures depend on how many steps pass. At 16 layers in exact mode the SME takes 48 cycles per subcarrier alone (``make test-sme_step``), but the pair takes 58.0 even with the Cholesky side answering within 4 cycles (``+chol_latency=4``). The SME link then stands idle in 53% of cycles and the Gram link is refused in 50%, while at most four subcarriers are inside, so the scheduler's intake sets the rate. The figure equals the 58 window words of a slot at 16 layers, which points to one window word written per cycle. At (64, 16) the Gram array's 82 cycles per subcarrier hide it, but at (32, 16), where the Gram array takes 41, the scheduler would set the rate of an exact job.
+
 .. list-table::
    :header-rows: 1
 
@@ -395,6 +424,8 @@ The equalization stream runs a free pipeline with credit-based input and an outp
 
 The output buffer has two sides of 16 beats. Side 0 takes every beat of an unpacked issue and the even symbol of a packed one, side 1 the odd symbol. The link reads side 0 until a beat that ends a symbol of a packed issue and then the same groups from side 1, so beats leave in subcarrier, symbol and group order. An issue needs a credit on each side it writes, so the lanes never stall, and they run ahead of the demapper while the step stream takes the other cycles. The per-layer gain takes the operands of each X row from a register, not from the scheduler's FIFO output. It writes rho and the symbol shift one cycle ahead of mu, scale and LLR shift, and that earlier write releases the buffer for its first beat, so U = 1 still takes 13 cycles per subcarrier. The gain keeps its own multipliers and does not use the array.
 
+The array has no cycles to spare for the gain's products at the rates of the table above. On the array a layer would take at least three lane results (t_i X_ii and the two halves of g W_m s, with W_m s formed once per job), issued in two rounds with the reciprocal between them. An issue returns 16 such results, so a subcarrier would need at least 3U/16 more issues. Only at U <= 8 does the equalization alone leave the array idle, in half of its cycles. Above 8 layers it issues in every cycle in which the demapper takes a beat, as the 36 and 48 cycles per subcarrier that ``make test-sme`` measures at U = 10, 13 and 16 show against the 12 ceil(U/4) issues, and at U = 12 and 16 every lane of every issue is busy as well. The gain would therefore add at least two cycles per subcarrier at U = 12 and three at U = 16. With both streams busy the step stream takes nearly every cycle that the equalization leaves, so at 16 layers the gain would slow adaptive mode as well. The reciprocal's Newton step stays in ``kt_recip`` for the same reason, and because two more rounds through the lanes would lengthen the gain latency, which the buffer release waits on.
+
 The demapper is fully pipelined at one beat per cycle, and selects the nearest levels by comparisons against mu-scaled thresholds. Each of its three partial products per LLR is formed from two register copies of the distance, one per half of the weight, and the two halves are added in the same stage.
 
 Steps
@@ -402,11 +433,64 @@ Steps
 
 The step stream is a second inverse producer beside the Cholesky engine. It works in three overlapped stages:
 
-- Intake (``kt_sme_step_load``) has two request slots. A' is stored in both triangles. In adaptive mode the base rows land in place and, once Lz is known, a pass of one row per cycle turns them into Z. In approximate mode ``kt_sme_step_init`` forms the weighted row norms, the reciprocals and alpha, and the pass writes the diagonal. The pass takes three stages per row: the shift amounts, the shifts with the saturation, and the rounding increments with the writes. Intake moves on to the other slot after the first stage of the last row and marks the slot full at the second. The last row of Z lands a cycle later, and compute reads the first row of Z two cycles after the slot is full. The initializer registers each row of A' ahead of its squares, sums the 16 terms of a row norm in carry-save form and resolves the sum in two half-width stages. F is accumulated in two halves with the carry between them registered. The bit counts and normalizations of S_i and F each take a stage of their own ahead of the reciprocal. The operands of each entry product are selected a stage ahead of it, and the product is split at bit 9 of the reciprocal into two halves, which are added in the next stage. For alpha^opt the factor U is applied to gF once per request, before the first entry.
-- Compute issues a group of entries into the array whenever it is granted: every entry of T, then the upper triangle of P for each Neumann term. A group holds eight entries at U <= 8, entry 2l and 2l+1 in the two halves of lane l, and four entries above. The group in issue is held in registers and the next group is planned from it. An entry of P in row i issues once row i of R' is written, so the two phases overlap. Between terms the rounded P is copied into W. T is shifted with its rounding bit kept apart, so I - T is formed and saturated on 21 bits. The Z term of P is shifted beside the last stage of the dot products, and P is added in two half-width stages, with the rounding bit of Z as the carry into the low half. P is written a cycle after R', each half of each buffer from a register copy of its own. The bit count of a group of P is that of the OR of its folded components. In the test every 16 x 16 partial product of the residual powers has operand registers of its own. The weighted norm (``kt_sme_step_norm``) sums the eight weighted terms of a group, all non-negative, so its saturating sum is the same in any grouping. The norm and the test (``kt_sme_step_test``) are fully pipelined.
-- Output reads one of two P buffers and rounds one full Hermitian row per cycle, so the rows of one request leave while the next one is computed. A row is rounded in two stages, the shift and the saturation first and an 18-bit increment second. The rounding bit of a conjugated entry enters the increment inverted, so the negation needs no carry of its own. The copy of P into W is rounded the same way. Responses leave in request order and the link has no back-pressure.
+- Intake (``kt_sme_step_load``) has two request slots. In adaptive mode the base rows land in a RAM and, once Lz is known, a pass of one row per cycle turns them into Z. In approximate mode ``kt_sme_step_init`` forms the weighted row norms, the reciprocals and alpha, and the pass writes the diagonal. The pass takes three stages per row: the reads of the base row and of the row of A' with the shift amounts, the shifts with the saturation, and the rounding increments with the writes. It writes the row of A' into compute's banks at the second stage and the row of conj(Z) at the third. Intake moves on to the other slot after the first stage of the last row and marks the slot full at the second. The last row of Z lands a cycle later, while compute may read the first group of the request, which reads rows of Z below U - 1 only. The initializer reads one row of A' per cycle from intake's RAM, squares it, sums the 16 terms of a row norm in carry-save form and resolves the sum in two half-width stages. F is accumulated in two halves with the carry between them registered. The bit counts and normalizations of S_i and F each take a stage of their own ahead of the reciprocal. The operands of each entry product are selected a stage ahead of it, and the product is split at bit 9 of the reciprocal into two halves, which are added in the next stage. For alpha^opt the factor U is applied to gF once per request, before the first entry.
+- Compute (``kt_sme_step_seq`` and ``kt_sme_step_tail``) issues a group of entries into the array whenever it is granted: every entry of T, then the upper triangle of P for each Neumann term. A group holds eight entries at U <= 8, entry 2l and 2l+1 in the two halves of lane l, and four entries above. Rows are visited alternately forward and backward, so the columns of a group lie within four consecutive indices wherever it changes rows. The group in the sequencer's registers reads its operands from the banks, and the data wait in the RAM outputs until the array takes the group, so a group is read in the cycle the one before it issues. A request of four layers or more reads its first group as it starts, because that group reads no row of Z that is still being written. An entry of P in row i is read once row i of R' is written, so the two phases overlap. Between terms the rounded P is copied into W, starting with the end of the term. The next request starts with the read of the last group of the one before, so the array sees no gap between requests. T is shifted with its rounding bit kept apart, so I - T is formed and saturated on 21 bits. The imaginary part of T is minus that of the sum, and R' takes the sum's imaginary part rounded half down, which equals minus the rounded imaginary part of T and needs no negation ahead of the shift. The Z term of P is shifted beside the last stage of the dot products, and P is added in two half-width stages, with the rounding bit of Z as the carry into the low half. The bit count of a group of P is that of the OR of its folded components. In the test every 16 x 16 partial product of the residual powers has operand registers of its own. The weighted norm (``kt_sme_step_norm``) sums the eight weighted terms of a group, all non-negative, so its saturating sum is the same in any grouping. The norm and the test (``kt_sme_step_test``) are fully pipelined.
+- Output (``kt_sme_step_out``) reads one of two P buffers and rounds one full Hermitian row per cycle, so the rows of one request leave while the next one is computed. A row is rounded in two stages, the shift and the saturation first and an 18-bit increment second. The rounding bit of a conjugated entry enters the increment inverted, so the negation needs no carry of its own. The copy of P into W is rounded the same way. Responses leave in request order and the link has no back-pressure.
 
-A request is computed only when one of the two P buffers is free, so its result always has room, and the scheduler sends a request only with room in its inverse store. R', W, P and both slots of A' and Z are still flop arrays of 16 x 16 entries, about 113 kbit in all, read by row and by column in any order.
+A request is computed only when one of the two P buffers is free, so its result always has room, and the scheduler sends a request only with room in its inverse store. The step checker asserts that compute starts only into a free buffer and that a finished result leaves row by row without a gap.
+
+Step storage
+^^^^^^^^^^^^
+
+Every matrix of the step engine sits behind the RAM wrapper ``kt_ram_1r1w``. Compute reads a row of the left operand and a column of the right operand for each entry of a group. Z, W and A' are Hermitian, so a column is read as a row of the conjugate: Z and W are held as the rows of conj(Z) and conj(W), and the residual forms conj(Z_i) . A_j, whose conjugate is T_ij. This needs A' with a real diagonal and a base that is Hermitian entry for entry, which the checker asserts on the request link. Z_ij for P is entry i of column j, so it comes from the operand of the first term and from a read of conj(Z) in the later ones.
+
+The operand matrices are held in eight banks of half rows (``kt_sme_step_bank``). Half h of row i sits in bank (i + 4h) mod 8, so four consecutive rows, or any rows below 8 with their low halves, take distinct banks. The rows of a group stay in such a window, and the bank checker asserts one row per bank and port in each cycle. R' and P arrive in groups of entries, so each of their rows is gathered in one of four line registers. A row of R' is written with its last entry, and a read of the same cycle takes it from the bank's write data. P keeps the upper triangle only and is read as full Hermitian rows, so it sits in 16 banks with entry (i, j) in bank (i + j) mod 16 at address i (``kt_sme_step_herm``). A row and the column that completes it then take every bank once. These banks take one row per cycle, so finished rows of P are written in order, and a line is reused four rows on, at the earliest in the cycle its row is written. The upper triangle of A' is held the same way, so that intake can form full rows of A' for the initializer and for compute.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Matrix
+     - Layout
+     - Bits
+     - Written by
+     - Read by
+   * - Upper triangle of A'
+     - 16 skewed banks of 36-bit entries
+     - 9,216
+     - request rows
+     - initializer and pass, one full row per cycle
+   * - Base rows
+     - one RAM of 576-bit rows
+     - 9,216
+     - request rows, below the diagonal conjugated
+     - pass, one row per cycle
+   * - A', two slots
+     - eight banks of half rows
+     - 18,432
+     - pass
+     - residual, as columns
+   * - conj(Z), two slots
+     - eight banks of half rows
+     - 18,432
+     - pass
+     - residual as rows, first term as columns, Z_ij of every term
+   * - R'
+     - eight banks of half rows, four line registers
+     - 9,216
+     - residual, one row at a time
+     - terms, as rows
+   * - conj(W)
+     - eight banks of half rows
+     - 9,216
+     - copy of P
+     - terms after the first, as columns
+   * - P, two buffers
+     - 16 skewed banks of 112-bit entries each, four line registers
+     - 57,344
+     - terms, one row at a time
+     - copy into W and output, one full row per cycle
+
+The wrapper keeps a RAM of up to ``FLOP_MAX_BITS`` bits (4,096 by default) as a flop array, so at that setting every bank above except the base rows is a flop array behind a single read and write port.
 
 Rates
 ^^^^^
@@ -423,19 +507,19 @@ Rates
      - 24.0
      - 48.0
    * - adaptive, S = 12
-     - 24.7
-     - 129.4
+     - 24.5
+     - 129.1
    * - approximate, K = 1
      - 63.0
-     - 135.3
+     - 134.9
    * - approximate, K = 2
      - 62.9
-     - 180.3
+     - 179.6
    * - approximate, K = 3
-     - 66.6
-     - 230.5
+     - 66.1
+     - 229.8
 
-At (64, 8) adaptive mode keeps pace with the Gram array's 33 cycles per subcarrier, and the test fails above that. The step stream alone takes 27.0 cycles per request at (64, 8) in adaptive mode, where intake is the limit, 98.6 at (64, 16) and 64.2 at (64, 8) in approximate mode with K = 3. A lone request takes 70, 178 and 147 cycles from its first row to its last response row. In approximate mode the initializer and the two request slots, not the array, set the rate.
+At (64, 8) adaptive mode keeps pace with the Gram array's 33 cycles per subcarrier, and the test fails above that. The step stream alone takes 27.0 cycles per request at (64, 8) in adaptive mode, where intake is the limit, 97.6 at (64, 16) and 63.7 at (64, 8) in approximate mode with K = 3. A lone request takes 70, 178 and 147 cycles from its first row to its last response row. In approximate mode the initializer and the two request slots, not the array, set the rate.
 
 Packer
 ~~~~~~

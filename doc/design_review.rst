@@ -45,7 +45,7 @@ Plan review
    * - 16-layer sizing: window slots, channel buffer, Cholesky engine and gather were sized for 8 layers.
      - high
      - Window of 32 slots at 16 layers, channel buffer for a 16-layer tile, Cholesky engine sized for 16x16, G chosen per job.
-     - ``sched`` (full window at 16 layers), ``chol_rate`` (70.9 cycles per 16x16 against 82), ``top_random`` (U up to 16).
+     - ``sched`` (full window at 16 layers), ``sched_sme`` (the scheduler with the small-matrix engine at 8 and 16 layers in every mode, bit-exact against the model), ``chol_rate`` (70.9 cycles per 16x16 against 82), ``top_random`` (U up to 16).
    * - Full-carrier DFT-s-OFDM layers cannot meet 150,000 cycles.
      - high
      - Target 1 is measured on CP-OFDM layers, and DFT-s-OFDM jobs are reported separately.

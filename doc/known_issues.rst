@@ -36,19 +36,20 @@ Targets not met or not measured
 
 - A 270-RB adaptive job at 64 antennas and 8 layers takes 176,304 cycles with one DFT-s-OFDM layer and 214,997 with two (``make perf``, design figures), against 119,680 per CP-OFDM slot of 273 RBs. The second layer adds 38,693 cycles, about one point per cycle, but the first adds about 56,600. The rest is close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles), which is a reading of the figures and has not been measured.
 - Adaptive mode with every step promoted is to run no slower than exact mode. On the full carrier it takes 122,140 cycles alone against 121,680 (0.38% more) and 119,649 cycles per slot for two slots back to back against 119,613 (0.03% more), so ``make perf`` fails on both comparisons, and a 24-RB job takes 3.9% longer (``top_promotion_rate``, listed above). The other lines of ``make perf`` pass.
-- The ``make perf`` figures of the README come from a run on the merged RTL before three later changes: the write manager's event order and timer restart, the scratch reader's ready register, and the register-file choice of the RAM wrappers. None of them changes a cycle of a job without errors, as their unit tests show (``make test-dma_wr``, ``make test-dfts_pass``) and the RAM choice acts in synthesis only, but ``make perf`` has not been run again since.
+- The ``make perf`` figures of the README come from a run on the merged RTL before four later changes: the write manager's event order and timer restart, the scratch reader's ready register, the register-file choice of the RAM wrappers, and the banked storage of the step engine. The first three change no cycle of a job without errors, as their unit tests show (``make test-dma_wr``, ``make test-dfts_pass``) and the RAM choice acts in synthesis only. The step engine's rates held or improved (``make test-sme_step``), and ``top_promotion_rate`` takes the same 12,804 cycles, but ``make perf`` has not been run again since.
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 32 ps to spare (``make synth``), but four units miss the clock on the unbuffered netlist, by up to 77.9 ps in the precoder. The full design has not been laid out. The section below gives the figures per unit.
 - No IDFT netlist is shown equivalent to its RTL. Split by unit on netlists synthesized alone, the output unit (``kt_idft_out``) is proved, and stages 0 and 3 ended undecided after 3,600 s and 2,700 s of wall time on a loaded machine, with a finding of a read past the end of a 42-entry table (``kt_idft_stage.sv``). Stages 1 and 2 were not run. The routed packer's check ended undecided after 1,200 s, and its reference holds unknown values on the read data of its line buffers that have not been traced.
-- ``.ci/run`` is to take about half an hour. It now runs the proofs, the mutants and coverage side by side and prints the time of each step. In a clean-clone run on this machine (8 cores) lint took 50 s, elab 12 s, formal 379 s and mutants 704 s beside coverage, but the Verilator build of the top-level testbench with coverage had compiled only about a quarter of its 183 files after 22 minutes, so the run as a whole takes well over half an hour. That compile takes its jobs from the jobserver of the coverage step, which had four jobs for every coverage build and test. The step now has one job per core, which has not been timed, and the run above was not timed to its end.
-- Unit layouts (``make pnr``) are not complete. Twelve units, the Gram array at 64 lanes and the scheduler among them, route with no rule error and no negative setup or hold slack at either corner. The transform pass stops in global routing, the small-matrix engine on its shared array has not been laid out, and the Cholesky core, the IDFT and the write manager were laid out on RTL from before their last changes. Two routed netlists are proved equal to their RTL on the current RTL (the demapper lane and the registers with the job queue), and the synthesized netlist of the top has not been simulated. The section "Layout of the units" below gives the figures.
+- ``.ci/run`` is to take about half an hour on 8 cores, and it does not. It runs every step after ``make check-tools`` side by side, with the longest jobs of each started first, and prints the wall time, the CPU time and the load of each step. A clean-clone run on this machine (8 cores) took 65.5 minutes in all: elab 56 s, lint 238 s, formal 653 s (1,226 s of CPU), mutants 1,468 s (1,779 s of CPU), test 1,586 s (4,043 s of CPU) and coverage 3,920 s (10,609 s of CPU), each from its line in ``build/ci``. For 20 of those minutes a second clean-clone run shared the machine (load average up to 35). The run needs about 17,800 s of CPU, so it cannot end within 30 minutes on 8 cores even with every core busy, and coverage alone takes 60% of it. Most of that is the Verilator builds with coverage: the top-level testbench build took about 55 minutes of wall time on its four jobs, and every unit build compiles one file at a time on the coverage step's make slots. The coverage step now has one make slot per core, which was not run to its end. A 2-core machine has not been tried, and from the CPU time it would need about 150 minutes, more than CI allows.
+- Unit layouts (``make pnr``) are not complete. Every unit but the small-matrix engine, twelve in all, routes on the RTL of this release with no rule error and no negative setup or hold slack at either corner. The small-matrix engine has not been laid out. Three routed netlists are proved equal to their RTL on the current RTL (the demapper lane, the registers with the job queue, and the write manager). The synthesized netlist of the top with the Gram array at 64 lanes passes the X-start check and ``top_smoke`` (``make netlist-xstart``, ``make netlist-test``). It is synthesized with every module kept, because the flat synthesis ran out of memory at 13.3 GB. The section "Layout of the units" below gives the figures.
 
 Coverage and mutants
 --------------------
 
-``make -j4 coverage JOBS=2`` on the merged design measured 98.9% of the RTL's lines (6,747 of 6,824) and 98.4% of its branches (2,095 of 2,128), above the 90% asked for, and hit all 149 cover points of the checkers, so the target is met and ``.ci/run`` runs it. The run took 25 minutes on this machine, seven of them beside a ``make test``. In that run the unit test ``sme`` no longer reached ``c_record_discarded``, because the engine's changed latencies moved the aborts, so every other abort round of ``sme`` now holds the records back. The figures above are that run with ``sme`` run again after the change (``make cov-run-sme``), which hits the point twice in each of its two runs. The four cover points missed and the unit test that failed in the run before were dealt with as follows:
+``make coverage`` in the clean-clone ``.ci/run`` on this release's RTL measured 98.9% of the RTL's lines (6,967 of 7,044) and 98.6% of its branches (2,181 of 2,212), above the 90% asked for, and hit 158 of the 159 cover points of the checkers. The missed point, ``c_rows_finished_together`` of the step engine, is listed below. Coverage took 3,920 s of wall time and 10,609 s of CPU. The four cover points missed and the unit test that failed in an earlier run were dealt with as follows:
 
 - The unit test ``dfts_pass`` failed under Verilator, with wrong rho_bar and LLR scales from cycle 94 on. The RTL was not at fault. The testbench lowered the tap's valid after a beat and raised it again for the next beat in the same time step, both with nonblocking assignments from one suspended process. The Verilator release in use (5.052) keeps the first of two such writes, where the language keeps the last, so every beat that followed another without a gap was hidden and the sums of mu missed most of their terms. The testbench now writes each driven signal at most once per clock edge. Its comparisons use ``!==`` and it reports unknown handshakes and fields, so no unknown value passes a check in the four-state run, and it fails on any error (before, it failed only past 20 errors). It passes in both simulators, and ``make coverage COV_TESTS="dfts_pass prec_tap"`` hits ``c_beat_stalled``, and ``top_dfts_backpressure`` reaches it at the top level (55,878 cycles in the coverage build of the top-level testbench, run alone at seed 1).
 - The new unit test ``prec_tap`` hits ``c_buffer_full``, ``c_link_held_by_tap`` and ``c_drop_behind_inverse`` of the channel tap in the same run, with every line and branch of the tap. No top-level test reaches the three, and the first two cannot be reached from the ports. A channel stays in the tap buffer only while its subcarrier is between the two taps, where the window and the Gram array hold about 70 subcarriers, so at 64 antennas no more than seven channels (224 beats) wait there. ``top_precoder_backpressure`` stops the write port for 300 to 3,000 cycles at a time and ``top_precoder_abort`` for 12,000 cycles around an abort, and the buffer peaks at 192 and 200 of its 256 beats, with the link never held by the tap.
+- Cover point ``c_rows_finished_together`` is missed: no test of the coverage run (``.ci/run``, every unit and top-level test) reaches three or more finished P rows waiting for their write while the lanes write P again. The P rows of a term are written one per cycle from the cycle after they finish, and a group of eight entries finishes at most three short rows, only in the last group of the term at U = 8 or less, after which the term writes no more. Worked through by hand for U = 4 to 8, the count of waiting rows is at most two when a group is written, so the point looks unreachable with this schedule. That reasoning has not been proved, and the point is kept, because a change of the group plan or of the P write could reach it.
 - Cover point ``c_drop_behind_inverse`` of the channel tap is not reached at the top level. ``top_precoder_abort`` aborts an export job while the write port is stopped and the channels of four or five of its RBs wait in the tap buffer, with the next export job right behind it. Once the port opens, the tap drops those channels at one per 33 cycles, and the key of the next job's first inverse arrives too late to be seen behind any of them. In the 12 aborts of seeds 1 and 2 it arrived during the last drop once (14 cycles before its end), in the cycle the last drop ended or one cycle later five times, and 32 to 327 cycles later in the other six, where the next job has more antennas, layers or an approximate mode. That the key so often arrives exactly as the last drop ends suggests that the next inverse waits for the drops, which would leave the cover point unreachable from the ports. The timing figures come from a monitor of the cover conditions that was bound to the tap for these four-state runs and is not committed. The coverage build counts no hit of the point in ``top_precoder_abort`` at seed 1 either.
 
 ``make formal`` passes its 22 tasks and runs in ``.ci/run``. Seven of them are new: bounded proofs of the read manager's burst table (depth 16) and of the scheduler's reassembly (depths 22 to 33), with the properties and depths in ``doc/design.rst``. Their limits:
@@ -68,20 +69,21 @@ Three cover points were missed in the previous run, and each is now dealt with:
 - ``c_fifo_full`` of the precoder's output buffer is reached by the group ``backlog`` of ``precoder``, whose output is held back for 500 of every 600 cycles.
 - ``c_saturated_output`` of the reciprocal is now the assertion ``a_output_not_clamped``, because the clamp never acts on a normalized input. The largest result is 2^18 - 4, at an input of 2^17, and ``common_recip`` drives every normalized input.
 
-``make mutants`` (MUTANT_JOBS=4, in ``.ci/run`` beside the proofs and coverage) applied the 66 deliberate test bugs of ``dv/mutants/mutants.tsv`` and killed 58, in 14 minutes with the proofs. Of the eight survivors, six are proved equivalent and two are waived as equivalent by reasoning. After the mutants, ``make mutants`` runs the proofs of ``dv/mutants/equiv.tsv`` (alone as ``make mutants-equiv``, the longest 384 s for ``m20``), which use the equivalence passes of Yosys on the changed module, flattened with everything below it. Cells of the design and the mutant with the same inputs are merged before SAT is run, so only the logic behind the changed line is proved, and RAMs are merged as whole cells. Each proof shows that the paired signals of the design and the mutant, once equal for two cycles, stay equal, and it takes their equality after reset as given. They include ``m32``, which ``precoder`` kills, as a control whose proof must fail, and it fails at 4 of 5,095 points.
+``make mutants`` (MUTANT_JOBS=4, in ``.ci/run`` beside the other steps) applied the 68 deliberate test bugs of ``dv/mutants/mutants.tsv`` and killed 59, in 1,468 s with the proofs. Of the nine survivors, six are proved equivalent, two are waived as equivalent by reasoning, and ``m74`` is open. After the mutants, ``make mutants`` runs the proofs of ``dv/mutants/equiv.tsv`` (alone as ``make mutants-equiv``, the longest 384 s for ``m20``), which use the equivalence passes of Yosys on the changed module, flattened with everything below it. Cells of the design and the mutant with the same inputs are merged before SAT is run, so only the logic behind the changed line is proved, and RAMs are merged as whole cells. Each proof shows that the paired signals of the design and the mutant, once equal for two cycles, stay equal, and it takes their equality after reset as given. They include ``m32``, which ``precoder`` kills, as a control whose proof must fail, and it fails at 4 of 5,095 points.
 
 - Mutant ``m20`` is proved equivalent: the changed comparison differs only at a pivot of exactly 16 bits, where both forms give a shift of zero. ``make mutants-equiv`` proves ``kt_chol_factor`` with the mutant equal to the design. After the merge, the three bits of the shift are the only points left to SAT.
 - Mutant ``m30`` is proved equivalent: the wrong reset value of the packer's request-shown flag lasts into the first cycle after reset only. In that cycle the request register is empty by its own reset, and the flag only keeps a held request up, so ``wr.req_valid`` is unchanged, and from the next edge on the flag follows the same logic as in the design. ``make mutants-equiv`` proves ``kt_pack`` with the mutant equal to the design. The flag (``req_shown_q``) is left unpaired in the table, because it differs from the design's flag in that first cycle, and ``wr.req_valid`` is the only point left to SAT.
 - Mutant ``m34`` is proved equivalent: it widens the cast of the layer count from 6 to 7 bits in an unsigned comparison with a 6-bit index, and zero extension gives the same result at either width. ``make mutants-equiv`` proves ``kt_precoder_out`` with the mutant equal to the design.
 - Mutant ``m23`` is waived: it widens the lane array of the demapper's FIFO word from four lanes to six. The two added lanes are never written or read, because the four lanes in use keep their bit positions and the output takes them alone. The wider word moves ``kt_fifo`` from flops to its RAM path, and ``make formal`` proves the same count, ready, valid and word order at the ports of both paths (``fifo:flops``, ``fifo:ram``). The equivalence is shown by reasoning, because the two FIFO paths do not match register for register and the equivalence passes cannot pair them. With the merge, the proof of ``kt_demap`` still fails at the bits of the output's LLR lanes, whose words come from a RAM in the mutant and from flops in the design, and it ended without a result after 6 minutes under a 6 GB memory limit. It is not in ``dv/mutants/equiv.tsv``.
 - Mutant ``m50`` is waived: it gives the slot state array of ``kt_sme_step_load`` a third entry that no index reaches, so the design is unchanged. The equivalence proof of the module did not finish within 1,200 s, so the equivalence is shown by reasoning.
+- Mutant ``m74`` survives: it indexes the four P line registers of ``kt_sme_step_store`` with three bits of the write index instead of two. The language reads an unknown value past the end of the array, but the four-state simulator returned in-range lines for indices 4 to 7 of this 1,792-bit-wide unpacked array, where a narrow array in a small test does read unknown. It is neither proved equivalent nor waived, and it needs a test that fails on such a read, or an assertion on the index range.
 - Mutant ``m67`` is proved equivalent: the rounding function returns two more bits, which the assignment drops (``dv/mutants/equiv.tsv``).
 - Mutant ``m69`` is proved equivalent: the carry-save helper builds a third word that its return value drops (``dv/mutants/equiv.tsv``).
 - Mutant ``m70`` is proved equivalent: a wider cast of one term of the upper half sum gives the same value (``dv/mutants/equiv.tsv``).
 
 Three survivors of the previous run are now killed. ``m01`` fails ``a_sum_token_issued`` in ``gram``, because a token left in the array's pipeline from its random start state leaves without having been issued. ``m03`` fails ``chol_fourstate``, which runs the ``chol_small`` configuration in the four-state simulator from reset alone. Its select reaches one bit past the context number and reads an unknown bit, which the random two-state start of the other Cholesky tests reads as zero. ``m26`` fails ``a_chan_read_in_tile`` in ``ingress``, because its extra read is for a layer pair past the tile.
 
-Rows ``m17`` and ``m22`` have left the table, because the Cholesky MAC lines that they changed were rewritten when the multiplier was split into three slices and the accumulation became carry-save. Rows ``m05``, ``m08`` and ``m15`` follow their lines into ``kt_sched_feed.sv``, where the split of the scheduler renamed the signals and kept the logic, and row ``m24`` follows its line into ``kt_dma_port_timeout``, so it plants its fault in the read and the write manager at once while only ``dma_rd`` runs against it. Row ``m02`` has left the table, because the occupancy line that it changed was replaced by one count per output side of the shared-array engine, and rows ``m41`` to ``m70`` were drawn for that engine by ``dv/mutants/draw.py`` before any run. Seven kills rest on checker assertions alone and not on output data: ``m01`` (``a_sum_token_issued``), ``m44`` (``a_test_for_busy_buffer``), ``m45`` (``a_norm_sum_from_group``) and ``m47`` (``a_pass_write_from_read``), whose spurious valid right after reset is overwritten before any request uses it, ``m26`` (``a_chan_read_in_tile``, because the extra read fills layers that the output sets to zero), ``m35`` (``a_write_has_source`` in the store checker, because the stray store writes seen in ``sched`` rewrite the same row) and ``m39`` (``a_core_choice``, because the reversed rotation still serves every request).
+Rows ``m17`` and ``m22`` have left the table, because the Cholesky MAC lines that they changed were rewritten when the multiplier was split into three slices and the accumulation became carry-save. Rows ``m05``, ``m08`` and ``m15`` follow their lines into ``kt_sched_feed.sv``, where the split of the scheduler renamed the signals and kept the logic, and row ``m24`` follows its line into ``kt_dma_port_timeout``, so it plants its fault in the read and the write manager at once while only ``dma_rd`` runs against it. Row ``m02`` has left the table, because the occupancy line that it changed was replaced by one count per output side of the shared-array engine, and rows ``m41`` to ``m70`` were drawn for that engine by ``dv/mutants/draw.py`` before any run. When the step engine was split into modules and its matrices moved into RAM banks, rows ``m41``, ``m42``, ``m57``, ``m58``, ``m60`` and ``m61`` left the table with their lines, rows ``m49``, ``m51`` and ``m64`` followed their lines into ``kt_sme_step_out.sv``, and rows ``m71`` to ``m78`` were drawn from the new step modules before any run. Seven kills rest on checker assertions alone and not on output data: ``m01`` (``a_sum_token_issued``), ``m44`` (``a_test_for_busy_buffer``), ``m45`` (``a_norm_sum_from_group``) and ``m47`` (``a_pass_write_from_read``), whose spurious valid right after reset is overwritten before any request uses it, ``m26`` (``a_chan_read_in_tile``, because the extra read fills layers that the output sets to zero), ``m35`` (``a_write_has_source`` in the store checker, because the stray store writes seen in ``sched`` rewrite the same row) and ``m39`` (``a_core_choice``, because the reversed rotation still serves every request).
 
 Setup slack of the synthesized netlist
 --------------------------------------
@@ -163,7 +165,7 @@ Layout of the units
 
 Each unit is synthesized alone and laid out by the stock flow with ``syn/config.mk`` and ``syn/constraints.sdc`` at 3,125 ps, and timed after routing on the extracted wires at the slow (WC) and fast (BC) ASAP7 corners. Every unit is run by ``make pnr PNR_UNITS=<unit>``, with the Gram array at 64 lanes and the Cholesky core with three contexts (``PNR_PARAMS_<unit>`` in the Makefile). The cell count leaves out taps and fill. A routed unit has every signal net with a wire, and the router's rule and antenna counts are zero.
 
-The rows of the demapper lane, the registers and job queue, and the scheduler come from the RTL of this release, apart from the write manager's event order, which came later. The Cholesky core, the small-matrix engine and the IDFT were laid out on RTL from before their last changes (the split products of the Cholesky core, the shared array of the small-matrix engine and the 23-bit values of the IDFT), and the write manager before its event order, and none of them has been laid out again. The Gram array was laid out on the RTL with its changes, alone on a machine that ran only ``.ci/run`` beside it, with ``JOBS=2``, in about 30 minutes. The machine had a load average of 40 to 60 while the scheduler and the control were laid out.
+The rows of the demapper lane, the registers and job queue, the scheduler, the Cholesky core, the IDFT, the write manager and the transform pass come from the RTL of this release. The small-matrix engine was laid out on RTL from before the shared array and the banked step storage, and its row is kept for reference. The Cholesky core took 18.6 minutes and 5.3 GB with ``JOBS=4``, and the IDFT 22.1 minutes and 5.8 GB, with the column placement of ``syn/macro_columns.tcl`` on a die of 540 x 540 um. The Gram array was laid out on the RTL with its changes, alone on a machine that ran only ``.ci/run`` beside it, with ``JOBS=2``, in about 30 minutes. The machine had a load average of 40 to 60 while the scheduler and the control were laid out.
 
 .. list-table::
    :header-rows: 1
@@ -179,11 +181,11 @@ The rows of the demapper lane, the registers and job queue, and the scheduler co
      - +738.4 / +1,633.4 ps, TNS 0 / 0
      - +52.5 / +20.4 ps, TNS 0 / 0
    * - ``kt_chol_core`` (three contexts)
-     - 311,148 (40)
-     - 365,565 nets, 0 open, 0 rule errors
-     - +449.6 / +1,587.2 ps, TNS 0 / 0
-     - +32.8 / +18.2 ps, TNS 0 / 0
-   * - ``kt_sme_flat``
+     - 334,477 (40)
+     - 391,021 nets, 0 open, 0 rule errors
+     - +860.2 / +1,703.4 ps, TNS 0 / 0
+     - +11.7 / +14.9 ps, TNS 0 / 0
+   * - ``kt_sme_flat`` (the equalization engine alone, before the shared array)
      - 340,572 (13)
      - 391,425 nets, 0 open, 0 rule errors
      - +485.6 / +1,272.8 ps, TNS 0 / 0
@@ -194,10 +196,15 @@ The rows of the demapper lane, the registers and job queue, and the scheduler co
      - +171.9 / +1,341.3 ps, TNS 0 / 0
      - +21.4 / +20.8 ps, TNS 0 / 0
    * - ``kt_dma_wr_flat``
-     - 12,922 (0)
-     - 13,615 nets, 0 open, 0 rule errors
-     - +1,845.0 / +2,155.1 ps, TNS 0 / 0
-     - +11.0 / +34.1 ps, TNS 0 / 0
+     - 14,455 (0)
+     - 15,148 nets, 0 open, 0 rule errors
+     - +1,901.6 / +2,175.4 ps, TNS 0 / 0
+     - +31.9 / +33.9 ps, TNS 0 / 0
+   * - ``kt_dfts_pass_flat`` (with its IDFT)
+     - 384,024 (283)
+     - 448,209 nets, 0 open, 0 rule errors
+     - +257.6 / +1,319.4 ps, TNS 0 / 0
+     - +1.9 / +13.9 ps, TNS 0 / 0
    * - ``kt_dma_rd_flat`` (1,024-bit data)
      - 18,618 (0)
      - 19,768 nets, 0 open, 0 rule errors
@@ -224,10 +231,10 @@ The rows of the demapper lane, the registers and job queue, and the scheduler co
      - +918.4 / +1,438.4 ps, TNS 0 / 0
      - +47.5 / +6.5 ps, TNS 0 / 0
    * - ``kt_idft_flat``
-     - 223,242 (20)
-     - 259,672 nets, 0 open, 0 rule errors
-     - +693.4 / +1,508.8 ps, TNS 0 / 0
-     - +47.5 / +18.9 ps, TNS 0 / 0
+     - 336,025 (260)
+     - 396,244 nets, 0 open, 0 rule errors
+     - +334.2 / +1,367.0 ps, TNS 0 / 0
+     - +40.4 / +13.7 ps, TNS 0 / 0
    * - ``kt_gram_flat`` (64 lanes)
      - 760,698 (20)
      - 803,410 nets, 0 open, 0 rule errors
@@ -237,9 +244,8 @@ The rows of the demapper lane, the registers and job queue, and the scheduler co
 The units that are not finished:
 
 - The scheduler's routing errors came from the 128 x 64 register file, whose M4 power pins begin 24 nm from its edge pins, where wide M4 needs 72 nm. A layout of the window banks alone kept 6,610 rule errors on 128 x 64 macros and routed clean on 64 x 64 ones. The RAM wrapper no longer offers that macro, so the scheduler holds 186 macros of 64 x 64 and 14 of 32 x 46 in a core at 30% utilization (``syn/kt_bp_sched_flat.mk``), about 73,600 um^2 of macros with halos against 45,500 before, because the platform has no larger two-port macro. In the full design the precoder's channel tap FIFO takes 68 macros of 64 x 64 instead of 34 of 128 x 64. The routed scheduler holds 45,043 hold buffers, which have not been looked into. Synthesized alone its netlist misses the clock by 2,180.3 ps before layout, because one window write address drives the address pins of all 150 window macros unbuffered, and the layout buffers it and meets setup.
-- The small-matrix engine (``kt_sme_flat``, which now wraps ``kt_sme_top`` with both streams) has not been synthesized or laid out since equalization and steps were moved onto one array. The step engine alone synthesized to 1.07 million cells, 154,142 of them registers, before that change, and its layout was stopped in placement. Its matrices are still in flops (below), so the change does not remove what stopped that layout.
-- The transform pass with its IDFT (``kt_dfts_pass_flat``) is not laid out. ``make pnr PNR_UNITS=kt_dfts_pass_flat`` stops in global routing with congestion (22,940 overflowing edges at 8.8% total usage) on a die of 540 x 540 um, and its floorplan has not been found. The congested regions were not examined.
-- The Cholesky core and the IDFT have not been laid out again on the current RTL. A run of the Cholesky core was stopped in placement to free memory for the transform pass.
+- The small-matrix engine (``kt_sme_flat``, equalization and steps on the shared array with banked step storage) synthesizes to 1,018,794 cells, 194,962 registers, 55 macros of 32 x 46 and 152,746 um^2 (``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``). The synthesis estimate meets 3,125 ps with 61 ps to spare, but the netlist misses it by 343.4 ps (TNS -6,714.5 ps), with every reported path in the lane-to-lane chain of the step sequencer's group plan. Planning each lane from the group's start rather than from the lane before it should shorten that chain. The engine has not been laid out.
+- The transform pass holds 260 RAM macros of 128 x 64 and 23 register files of 32 x 46, each with its signal pins along one edge. The macro placer packed them about 2 um apart over the whole die, 220 of the 230 pairs of neighbouring macros had a pin edge facing that gap, and global routing stopped on congestion (22,940 overflowing edges). A global route of that placement alone left every overflowing gcell within 3 um of a macro, most of them on M6 and M7. ``syn/macro_columns.tcl`` now places the macros in columns whose pin edges face channels of standard cells (13 columns of 23 and 7 channels of 42.3 um on the same 540 x 540 um die), and the unit routes in 28.5 minutes and 6.1 GB. Its layout holds 29,792 hold buffers, which have not been looked into, and its hold slack at the slow corner is 1.9 ps. Its worst setup path at WC runs from the fence tag of the pass into the read slot's filled flags through about 40 hold buffers.
 
 The IDFT's ``make pnr`` run stopped at fill insertion when the disk was full, and the flow was then run again in full on the netlist of that run's synthesis, with the same settings. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
 
@@ -251,11 +257,15 @@ The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST
 
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset.
 - ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles, on the RTL of this release. Its reference no longer holds an unknown constant, because the producer index is now written under one enable with a two-way data select.
-- ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, on the RTL before the write manager's event order. Its reference holds unknown constants (finding ``x Const``) in ``split_valid``, ``split_addr``, ``split_beats`` and ``id_detail`` of the write manager and in the skid buffer. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The RTL was left as it is, because the same form stands in the skid buffer of every unit.
+- ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, on the RTL of this release. Its reference holds unknown constants (finding ``x Const``) in ``split_valid``, ``split_addr``, ``split_beats`` and ``id_detail`` of the write manager and in the skid buffer. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The RTL was left as it is, because the same form stands in the skid buffer of every unit.
 
 The routed netlists of the other units have not been checked.
 
-No synthesized netlist of the top has been simulated. ``make netlist`` synthesizes the default build with the Gram array at 64 lanes, the smallest that it accepts, and ``make netlist-xstart`` and ``make netlist-test`` run the X-start check and ``top_smoke`` on it. The synthesis needs more than 11.4 GB and more than 24 minutes, and it has not completed on this machine beside the layouts, so the release checks on the netlist are unmet. The same X-start check runs on the RTL in ``make test-top_xstart``. The netlist build of the top testbench has no RE monitor and no bound checkers, so it does not check the equalized symbols, the RE count per job or the error bound.
+``make netlist`` synthesizes the default build with the Gram array at 64 lanes, the smallest that it accepts, with every module kept with its own ports: 4,833,789 cells, 810,948 registers and 1.03 mm^2, in 16.8 minutes and 5.2 GB. ``make netlist-xstart`` starts that netlist from unknown state, and every control output is known through reset and the 80 cycles checked (49 s, 7.4 GB). ``make netlist-test`` runs ``top_smoke`` on it, bit-exact at the ports in 1,169 cycles as on the RTL (149 s, 8.4 GB, about 12 cycles per second). Their limits:
+
+- Nothing is optimised across module borders, so the cell count and the synthesis estimate of the netlist (91 ps short of 3,125 ps, with no path across a border timed) are not those of a flat build. The flat build ran out of memory at 13.3 GB after 18 minutes. Most of that memory goes into the Gram array's operand banks, which synthesis builds as memories. Built as plain registers, the Gram array alone took 1.8 GB where it had run out of 2.5 GB, but a flat top in that form has not been built.
+- Synthesis made 2,914 register bits constant. Those that no reset sets are taken to power up at that constant, so the netlist X-start check does not see them start unknown. The RTL X-start check (``make test-top_xstart``) starts them unknown and passes.
+- Only ``top_smoke`` at seed 1 has run on the netlist. The netlist build of the top testbench has no RE monitor and no bound checkers, so it checks the ports only, not the equalized symbols, the RE count per job or the error bound. The full-size netlist has not been simulated.
 
 Weaknesses
 ----------
@@ -267,11 +277,13 @@ Weaknesses
 - The robustness share of target 3 takes a step as over the bound from a double-precision base inverse, while the design steps from an 18-bit one. Steps within that rounding of tau can go either way, which the 99% share allows.
 - In ``adaptive_accuracy`` at 3% delay spread every non-base step exceeds tau = 2^-5 in the float model as well, so the -30 dB figure there rests on promotion. The jobs at 1% delay spread carry steps that pass.
 - ``make perf`` draws channels with taps up to 40 samples of a 4096-point symbol (1%), so target 1 is measured at the promotion load of that delay spread, 566 and 535 of the 3,003 steps of a slot. ``top_promotion_rate`` compares full promotion with exact mode within 1%, because the two runs see different channel data.
-- Equalization and steps share one array of 64 complex MACs (``kt_sme_top``), which the two streams take in turn when both want it, so each waits at most one cycle (asserted in ``kt_sme_top_chk``). The gain and the initializers of approximate mode keep their own multipliers beside the array. The timing of the operand selection in front of the array and of the eight-term group sum of the norm has not been checked by synthesis.
-- The step side of the small-matrix engine keeps R', W, two P buffers and two slots of A' and Z in flops, about 113 kbit, read by row and by column, where banked RAMs behind the wrappers are planned. It holds two requests at a time and adds no further subcarriers in flight.
-- At 16 layers adaptive mode is bound by the small-matrix engine: 129.4 cycles per subcarrier at (64, 16) against the Gram array's 82, and 24.7 at (64, 8) against 33 (``make test-sme_step``, both streams busy). Approximate mode takes 63.0, 62.9 and 66.6 cycles per subcarrier at (64, 8) for K = 1, 2 and 3, and 135.3, 180.3 and 230.5 at (64, 16), bound by the step intake and the initializer rather than by the array.
-- The scheduler's full-window test (``make test-sched``) answers steps with a behavioural responder, not with ``kt_sme_top``, so the absence of a wait cycle between the scheduler, the Cholesky engine and the shared array rests on the assertions of ``kt_sme_top_chk`` and on the top-level tests.
-- ``kt_sme_step.sv`` holds 1,000 lines and ``kt_pack.sv`` 824, past the size at which the house style splits a module. ``kt_bp_sched.sv``, ``kt_sme.sv`` and ``kt_idft_stage.sv`` are between 685 and 728 lines with their declarations and comments.
+- Equalization and steps share one array of 64 complex MACs (``kt_sme_top``), which the two streams take in turn when both want it, so each waits at most one cycle (asserted in ``kt_sme_top_chk``). The gain keeps its own products (t_i X_ii, W_m s and g W_m s in two halves) and the reciprocal its Newton step, against the specification's one array for every product of the engine. On the array they would take at least 3U/16 more issues per subcarrier, and above 8 layers equalization alone issues in every cycle (``make test-sme``: 36 and 48 cycles per subcarrier at U = 12 and 16, equal to its issue count), so the engine would miss its 48 cycles at U = 16. ``doc/design.rst`` gives the count. The initializers of approximate mode keep their own multipliers as well. The timing of the operand selection in front of the array and of the eight-term group sum of the norm has not been checked by synthesis.
+- The step matrices sit behind the RAM wrapper ``kt_ram_1r1w``: A', conj(Z), R' and conj(W) in eight banks of half rows, P and the upper triangle of A' in 16 skewed banks, and the base rows in one RAM. At the wrapper's threshold of 4,096 bits every bank but the base-row RAM (9,216 bits) is built from flops, because the banks hold 576 to 2,304 bits and the platform's smallest two-port macro is 32 x 46, so macros would take about 330 mostly empty instances. The banks remove the row and column selects of the former flop arrays, not the flops, and the engine keeps 194,962 registers (``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``). The line registers of R' and P and the bypass of R' add about 11.8 kbit of flops. The engine holds two requests at a time and adds no further subcarriers in flight.
+- The step engine reads columns of Hermitian matrices as conjugated rows, so it needs A' with a real diagonal and base rows that are Hermitian entry for entry. ``a_req_diagonal_real`` and ``a_base_hermitian`` of ``kt_sme_step_chk`` hold in every test run, and ``doc/interface.rst`` does not state this on the step link. The new assertions of the step checker and of ``kt_sme_step_bank_chk`` have not been shown to fail by a planted fault, and their cover points have not been measured.
+- At 16 layers adaptive mode is bound by the small-matrix engine: 129.1 cycles per subcarrier at (64, 16) against the Gram array's 82, and 24.5 at (64, 8) against 33 (``make test-sme_step``, both streams busy). Approximate mode takes 63.0, 62.9 and 66.1 cycles per subcarrier at (64, 8) for K = 1, 2 and 3, and 134.9, 179.6 and 229.8 at (64, 16), bound by the step intake and the initializer rather than by the array.
+- ``make test-sched_sme`` runs the scheduler against the small-matrix engine (``kt_sme_top``) at 64 antennas and 8 and 16 layers in every mode, with steps, promotions and every RE beat bit-exact against the model, the RE sink held off and backpressured, and aborts. It finds no wait cycle. Its Cholesky side is a responder that returns the bit-true model's inverse after 15U to 25U cycles, not ``kt_chol``, and the transform-pass hold and the precoder taps are not exercised in it.
+- At 16 layers the scheduler takes 58.0 cycles per subcarrier in exact mode beside the engine's 48 (``make test-sched_sme``, sink always ready, with a Cholesky latency of 4 cycles as well). In that run the engine's link was idle 53% of the time while the Gram link was refused half of the time, so the scheduler's intake sets the rate. The figure equals the 58 window words of a 16-layer subcarrier. The Gram array's 82 cycles hide it at 64 antennas, but at 32 antennas and 16 layers (41 cycles) it would bound exact jobs.
+- ``kt_pack.sv`` holds 824 lines, past the size at which the house style splits a module. ``kt_bp_sched.sv``, ``kt_sme.sv`` and ``kt_idft_stage.sv`` are between 685 and 728 lines, and ``kt_sme_step_init.sv`` 601, with their declarations and comments.
 - In approximate mode at 40 dB between layers, steps pass only at two layers or at low SNR in ``top_bound``. At four or eight layers and 30 dB every such step is promoted, so the bound is held there on few layers only. The bound monitor assumes that job IDs are unique within a run, which every test keeps.
 - The Cholesky engine has 80 complex MACs (five cores of 16 lanes) against the architecture's 32 to 48, and 660 kbit of context storage. Dropping cores alone does not reach that figure. ``make test-chol_rate`` measures 70.9 cycles per 16 x 16 inverse on five cores, about 355 cycles of one core, so three cores would need about 118 cycles against the 82 allowed. A reduction has to fill the lanes better. A lane stands for one row, and a factorization step of column j uses only the U - j lanes on and below the diagonal, so at U = 16 about a third of the lane cycles of the factorization carry a term. Packing two short steps into one pass would need a second read of the L and M RAMs per cycle, a rotator on their words, a tag per lane instead of per step in the tails, and an arbiter that pairs steps whose lane counts fit together. At U of 8 or less, half of the lanes of every core are idle, and two matrices could share a core on the two halves of its lanes. This has not been designed further.
 - The scheduler's window takes 534 kbit and its inverse store 147 kbit, against the architecture's 380 and 80, because the upper triangle is not packed.
@@ -339,7 +351,7 @@ Weaknesses
 - The step reader sends one request at a time. In ``top_promotion_rate`` it starts a step every 35.9 cycles on average, in pace with the Gram array, and at the end of a job the step engine (26.8 cycles per request) holds it back, not the window (read from a trace of the test).
 - The window's two banks serve the feed, the Cholesky request reader and the step reader, at most one reader per bank and cycle, so two readers whose next words share a parity wait for each other. In adaptive mode at S = 12 that is about 24 words per subcarrier at 8 layers and 60 at 16, against 33 and 82 cycles. Full promotion needs 34 and 94 words.
 - The entry information beside the store (exponents, flags, step error, layer and channel exponents) is kept in flops for 32 entries, about 5 kbit.
-- The engines of ``make test-sched`` are behavioral models that return fixed functions of each request, so the unit test checks the routing of base inverses, results, flags and order, not the step arithmetic.
+- The engines of ``make test-sched`` return fixed functions of each request. The step arithmetic, promotion and equalization behind the scheduler are checked bit for bit in ``make test-sched_sme``, at 64 antennas and 8 and 16 layers only.
 - The packer trusts the transform pass to send its beats in the order of the beat format. ``kt_pack_pass`` ends a layer's last line on the beat of symbol 11 that holds the last time point, and only the checker's ``a_pass_order`` catches a broken sequence.
 - The transform-pass LLRs and the precoder lines use ``kt_pack_lines`` queues of eight and 16 525-bit lines, which ``kt_fifo`` places in two-port RAMs. The synthesis figures below were taken with a precoder queue of eight lines.
 - ``kt_pack_lines`` drops a line of an aborted job only when no taken burst still owes data, which is right only while its consumer takes the bursts of the oldest job alone. A consumer that took a later job's burst while an aborted job's unclosed lines sat ahead of it would send those lines as that burst's data. ``kt_pack`` keeps the rule, and ``kt_pack_lines_chk`` asserts that every data beat belongs to the oldest burst taken.
