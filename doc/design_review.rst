@@ -21,7 +21,7 @@ Plan review
    * - A transform pass reads scratch rows whose writes are still in flight.
      - high
      - The transform pass starts only after every scratch write of the job has its write response.
-     - ``top_dfts_fence`` (scratch write responses held 8,000 cycles past the job's last scratch write, and a job with write responses 3,000 cycles after the data against reads after 50). A monitor on the ports fails any scratch read issued while a scratch write of its job has no response or a scratch byte of the job is unwritten, in every top-level test. ``top_dfts_reset_points`` resets the block while the fence waits on held scratch write responses and then runs exact jobs.
+     - ``top_dfts_fence`` (scratch write responses held 8,000 cycles past the job's last scratch write, and a job with write responses 1,000 cycles after the data against reads after 50). A monitor on the ports fails any scratch read issued while a scratch write of its job has no response or a scratch byte of the job is unwritten, in every top-level test. ``top_dfts_reset_points`` resets the block while the fence waits on held scratch write responses and then runs exact jobs.
    * - Averaging SINR over a half-faded DFT-s-OFDM allocation reports 17 times too much confidence.
      - high
      - Only mu is averaged, and rho is formed once from the average.
@@ -85,7 +85,7 @@ Second review
    * - An aborted job's tag is reused while its results are still in the Cholesky engine.
      - high
      - Every unit reports the tags it holds. The status of an aborted job waits until no unit holds its tag, and the context is freed only after the status write completes.
-     - ``sched`` (abort with engine responses due), ``top_errors`` (a 16-layer job aborted on a late tile, then five jobs, so the fifth reuses its tag), ``top_precoder_abort`` (export jobs aborted by SLVERR on a channel or sample read and by a read timeout while the write port is stopped and their channels wait in the precoder's tap, followed by two export jobs that must be bit-exact, with the SLVERR aborts placed from the ports inside the stopped time and the test failing when they are not).
+     - ``sched`` (abort with engine responses due), ``top_errors`` (a 16-layer job aborted on a late tile with 15 of its inverses still in the Cholesky engine, then five jobs, the fourth of which reuses its tag), ``top_precoder_abort`` (export jobs aborted by SLVERR on a channel or sample read and by a read timeout while the write port is stopped and their channels wait in the precoder's tap, followed by two export jobs that must be bit-exact, with the SLVERR aborts placed from the ports inside the stopped time and the test failing when they are not).
    * - A lost write response or 16 lost read responses hang the block without an interrupt.
      - high
      - AW, W and B waits are timed out like reads. A port whose IDs are all held by timed-out bursts raises a fatal entry and halts.

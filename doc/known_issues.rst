@@ -24,7 +24,7 @@ Failing tests
      * - last subcarrier fed to the SME (299 in exact mode)
        - 792
 
-  The group's 12 subcarriers leave in order at 24 cycles each once their inverses are known, so the last one cannot leave before 139 + 12 x 24 = 427 cycles even with no step latency and every promoted inverse ready in advance. The 1% of the test leaves 123 cycles on top of the 299 of exact mode, which is 422. The scheduler's own handshakes in this chain take at most about 25 cycles, so no change inside the scheduler meets the test. Meeting it needs a shorter Cholesky latency for the base, a faster step engine, or Cholesky inverses computed ahead of the step result. On the full carrier full promotion costs 0.4% (``make perf``: 122,053 cycles against 121,525 in exact mode).
+  The group's 12 subcarriers leave in order at 24 cycles each once their inverses are known, so the last one cannot leave before 139 + 12 x 24 = 427 cycles even with no step latency and every promoted inverse ready in advance. The 1% of the test leaves 123 cycles on top of the 299 of exact mode, which is 422. The scheduler's own handshakes in this chain take at most about 25 cycles, so no change inside the scheduler meets the test. Meeting it needs a shorter Cholesky latency for the base, a faster step engine, or Cholesky inverses computed ahead of the step result. On the full carrier full promotion costs 0.46% (``make perf``: 122,235 cycles against 121,680 in exact mode).
 
 Missing features
 ----------------
@@ -34,9 +34,9 @@ No feature of the specification is missing from the default build. Every unit, t
 Targets not met or not measured
 -------------------------------
 
-- A 270-RB adaptive job at 64 antennas and 8 layers takes 176,304 cycles with one DFT-s-OFDM layer and 214,997 with two (``make perf``, design figures), against 119,680 per CP-OFDM slot of 273 RBs. The second layer adds 38,693 cycles, about one point per cycle, but the first adds about 56,600. The rest is close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles), which is a reading of the figures and has not been measured.
-- Adaptive mode with every step promoted is to run no slower than exact mode. On the full carrier it takes 122,140 cycles alone against 121,680 (0.38% more) and 119,649 cycles per slot for two slots back to back against 119,613 (0.03% more), so ``make perf`` fails on both comparisons, and a 24-RB job takes 3.9% longer (``top_promotion_rate``, listed above). The other lines of ``make perf`` pass.
-- The ``make perf`` figures of the README come from a run on the merged RTL before four later changes: the write manager's event order and timer restart, the scratch reader's ready register, the register-file choice of the RAM wrappers, and the banked storage of the step engine. The first three change no cycle of a job without errors, as their unit tests show (``make test-dma_wr``, ``make test-dfts_pass``) and the RAM choice acts in synthesis only. The step engine's rates held or improved (``make test-sme_step``), and ``top_promotion_rate`` takes the same 12,804 cycles, but ``make perf`` has not been run again since.
+- A 270-RB adaptive job at 64 antennas and 8 layers takes 176,037 cycles with one DFT-s-OFDM layer and 214,010 with two (``make perf``, design figures), against 119,949 per CP-OFDM slot of 273 RBs. The second layer adds 37,973 cycles, about one point per cycle, but the first adds about 56,600. The rest is close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles), which is a reading of the figures and has not been measured.
+- Adaptive mode with every step promoted is to run no slower than exact mode. On the full carrier it takes 122,235 cycles alone against 121,680 (0.46% more) and 120,166 cycles per slot for two slots back to back against 119,613 (0.46% more), so ``make perf`` fails on both comparisons, and a 24-RB job takes 3.9% longer (``top_promotion_rate``, listed above). The other lines of ``make perf`` pass.
+- The ``make perf`` figures are from seed 1, on the RTL with the banked storage of the step engine. Each job's inputs are drawn when the job is built, after the earlier jobs have run, so a change of timing gives later jobs other channels, and the jobs of target 1 now promote 317 and 309 steps where they promoted 0 and 290 before. The exact jobs take the same cycles as before, and the 16-layer adaptive job, on the same inputs, 796 fewer. At seeds 2 and 3 full promotion is 1.18% slower and 0.09% faster than exact mode alone, and 0.14% and 0.37% slower in two slots, so the full-promotion comparison of ``make perf`` varies with the seed by more than the margin it tests.
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 32 ps to spare (``make synth``), but four units miss the clock on the unbuffered netlist, by up to 77.9 ps in the precoder. The full design has not been laid out. The section below gives the figures per unit.
 - No IDFT netlist is shown equivalent to its RTL. Split by unit on netlists synthesized alone, the output unit (``kt_idft_out``) is proved, and stages 0 and 3 ended undecided after 3,600 s and 2,700 s of wall time on a loaded machine, with a finding of a read past the end of a 42-entry table (``kt_idft_stage.sv``). Stages 1 and 2 were not run. The routed packer's check ended undecided after 1,200 s, and its reference holds unknown values on the read data of its line buffers that have not been traced.
 - ``.ci/run`` is to take about half an hour on 8 cores, and it does not. It runs every step after ``make check-tools`` side by side, with the longest jobs of each started first, and prints the wall time, the CPU time and the load of each step. A clean-clone run on this machine (8 cores) took 65.5 minutes in all: elab 56 s, lint 238 s, formal 653 s (1,226 s of CPU), mutants 1,468 s (1,779 s of CPU), test 1,586 s (4,043 s of CPU) and coverage 3,920 s (10,609 s of CPU), each from its line in ``build/ci``. For 20 of those minutes a second clean-clone run shared the machine (load average up to 35). The run needs about 17,800 s of CPU, so it cannot end within 30 minutes on 8 cores even with every core busy, and coverage alone takes 60% of it. Most of that is the Verilator builds with coverage: the top-level testbench build took about 55 minutes of wall time on its four jobs, and every unit build compiles one file at a time on the coverage step's make slots. The coverage step now has one make slot per core, which was not run to its end. A 2-core machine has not been tried, and from the CPU time it would need about 150 minutes, more than CI allows.
