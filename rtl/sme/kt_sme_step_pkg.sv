@@ -84,6 +84,121 @@ package kt_sme_step_pkg;
     logic [KtMaxLayers-1:0][KtLayerExpW-1:0] layer_exp;  // e_i of w
   } kt_step_slot_t;
 
+  // GROUP PLAN
+  // Entries of T run over every column of a row, those of P over j >= i.
+  // Rows run alternately forward and backward, and the plan carries the
+  // mirrored column beside the forward one. Every lane is placed from the
+  // start of the group, not from the lane before it, to keep the plan off a
+  // chain of eight lanes: entry p lies k rows on, where k counts the rows
+  // that begin at or before it. Eight entries reach at most four more rows,
+  // because a fifth begins 11 entries or more on in either matrix.
+  localparam int PlanRows = 4;
+  localparam int PlanW = 7;  // entry offsets from the start of the group
+
+  function automatic kt_step_group_t plan_group(logic [StepCountW-1:0] row, logic [StepCountW-1:0] col,
+                                                logic [4:0] layers, logic residual);
+    kt_step_group_t plan;
+    logic [StepCountW-1:0] count;
+    logic [StepCountW-1:0] last_col;
+    logic [StepCountW-1:0] rows_left;
+    logic [PlanW-1:0] span;  // row length in T, rows left in P
+    logic in_request;  // start inside the request
+    logic split;
+    logic [PlanW-1:0] offset[PlanRows+1];  // first entry of row + k
+    logic [PlanRows:0] reached;  // row + k is a row of the request, or its end
+    logic [StepCountW-1:0] base[PlanRows+1];  // column of entry p in row + k is base + p
+    logic [StepCountW-1:0] mirror[PlanRows+1];  // and its mirrored column mirror - p
+    logic [StepCountW-1:0] r[StepLanes+1];
+    logic [StepCountW-1:0] c[StepLanes+1];
+    logic [KtLayerW-1:0] lane_col[StepLanes+1];  // the column a lane reads
+    logic [StepLanes:0] row_end;
+    logic [StepLanes:0] live;  // entry p lies inside the request
+    logic [StepCountW-1:0] end_row;  // where a request without entries left stops
+    logic [StepCountW-1:0] end_col;
+    logic [KtLayerW-1:0] end_lane_col;
+    logic full;
+
+    count = StepCountW'(layers);
+    last_col = count - 1'b1;
+    rows_left = count - row;
+    in_request = row < count;
+    span = residual ? PlanW'(count) : PlanW'(rows_left);
+    split = layers <= 5'(SplitLayers);
+
+    // ROWS THE GROUP CAN REACH
+    offset[0] = '0;
+    reached[0] = 1'b1;
+    base[0] = col;
+    mirror[0] = last_col - col + (residual ? '0 : row);
+    for (int k = 1; k <= PlanRows; k++) begin
+      offset[k] = PlanW'(count - col) + PlanW'(k - 1) * span - (residual ? '0 : PlanW'(k * (k - 1) / 2));
+      reached[k] = StepCountW'(k) <= rows_left;
+      base[k] = (residual ? '0 : row + StepCountW'(k)) - StepCountW'(offset[k]);
+      mirror[k] = last_col + StepCountW'(offset[k]);
+    end
+
+    // ENTRIES FROM THE START
+    // Entry p ends its row where the next row begins at p + 1.
+    for (int p = 0; p <= StepLanes; p++) begin
+      r[p] = row;
+      c[p] = base[0] + StepCountW'(p);
+      lane_col[p] = row[0] ? KtLayerW'(mirror[0] - StepCountW'(p)) : KtLayerW'(base[0] + StepCountW'(p));
+      live[p] = in_request;
+      row_end[p] = 1'b0;
+      for (int k = 1; k <= PlanRows; k++) begin
+        if (reached[k] && offset[k] <= PlanW'(p)) begin
+          r[p] = row + StepCountW'(k);
+          c[p] = base[k] + StepCountW'(p);
+          lane_col[p] = (row[0] != (k % 2 == 1)) ? KtLayerW'(mirror[k] - StepCountW'(p))
+                                        : KtLayerW'(base[k] + StepCountW'(p));
+          live[p] = in_request && StepCountW'(k) != rows_left;
+        end
+        if (reached[k] && offset[k] == PlanW'(p + 1)) begin
+          row_end[p] = 1'b1;
+        end
+      end
+    end
+
+    // END OF THE REQUEST
+    // Past the last entry, or where the group started when no entry is left.
+    end_row = in_request ? count : row;
+    end_col = in_request ? (residual ? '0 : count) : col;
+    end_lane_col = !end_row[0] ? KtLayerW'(end_col) : in_request ? KtLayerW'(last_col) : KtLayerW'(mirror[0]);
+
+    // LANES
+    // A lane without an entry repeats where the group ends. Above U = 8 the
+    // upper four lanes idle, and the group ends after four entries.
+    plan = '0;
+    plan.first = row == '0 && col == '0;
+    for (int l = 0; l < StepLanes; l++) begin
+      if (split || l < ArrayLanes) begin
+        plan.ok[l] = live[l];
+        plan.row[l] = live[l] ? KtLayerW'(r[l]) : KtLayerW'(end_row);
+        plan.col[l] = live[l] ? lane_col[l] : end_lane_col;
+        plan.row_end[l] = live[l] ? row_end[l] : end_col == last_col;
+      end else begin
+        plan.ok[l] = 1'b0;
+        plan.row[l] = live[ArrayLanes-1] ? KtLayerW'(r[ArrayLanes]) : KtLayerW'(end_row);
+        plan.col[l] = live[ArrayLanes-1] ? lane_col[ArrayLanes] : end_lane_col;
+        plan.row_end[l] = live[ArrayLanes-1] ? row_end[ArrayLanes] : end_col == last_col;
+      end
+    end
+
+    full = split ? live[StepLanes-1] : live[ArrayLanes-1];
+    if (full) begin
+      plan.need_row = split ? r[StepLanes-1] : r[ArrayLanes-1];
+      plan.next_row = split ? r[StepLanes] : r[ArrayLanes];
+      plan.next_col = split ? c[StepLanes] : c[ArrayLanes];
+      plan.last = split ? !live[StepLanes] : !live[ArrayLanes];
+    end else begin
+      plan.need_row = in_request ? last_col : '0;
+      plan.next_row = end_row;
+      plan.next_col = end_col;
+      plan.last = 1'b1;
+    end
+    return plan;
+  endfunction
+
   // HELPERS
   // rnd(value, shift) of the arithmetic note. A left shift must not
   // overflow, which each caller ensures by clamping its shift.

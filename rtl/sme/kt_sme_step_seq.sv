@@ -33,7 +33,6 @@ module kt_sme_step_seq
     output logic           [    StepCountW-1:0] pass_row
 );
 
-  localparam int Lanes = StepLanes;
   localparam int CountW = StepCountW;
   localparam int PassLatency = 2;
 
@@ -59,47 +58,9 @@ module kt_sme_step_seq
   // Four entries per cycle, or eight up to U = 8: every (i, j) of T, or
   // i <= j of P. Rows run alternately forward and backward, so the columns
   // of a group lie within four consecutive indices where it changes rows,
-  // which the bank layout of the operand matrices needs. The plan steps
-  // through forward columns and carries the mirrored column beside them,
-  // which keeps the mirror off the chain from lane to lane. The group in read is
-  // kept in registers, and the next one is planned from it.
-  function automatic kt_step_group_t plan_group(logic [CountW-1:0] row, logic [CountW-1:0] col,
-                                                logic [4:0] layers, logic residual);
-    kt_step_group_t plan;
-    logic [CountW-1:0] r;
-    logic [CountW-1:0] c;
-    logic [CountW-1:0] m;  // mirrored column, U - 1 at the start of every row
-    logic [CountW-1:0] last_col;
-    logic split;
-    plan = '0;
-    plan.first = row == '0 && col == '0;
-    split = layers <= 5'(SplitLayers);
-    last_col = CountW'(layers) - 1'b1;
-    r = row;
-    c = col;
-    m = last_col - c + (residual ? '0 : r);
-    for (int l = 0; l < Lanes; l++) begin
-      plan.row[l] = r[KtLayerW-1:0];
-      plan.col[l] = r[0] ? m[KtLayerW-1:0] : c[KtLayerW-1:0];
-      plan.ok[l] = r < CountW'(layers) && (split || l < ArrayLanes);
-      plan.row_end[l] = c == last_col;
-      if (plan.ok[l]) begin
-        plan.need_row = r;
-        if (plan.row_end[l]) begin
-          r = r + 1'b1;
-          c = residual ? '0 : r;
-          m = last_col;
-        end else begin
-          c = c + 1'b1;
-          m = m - 1'b1;
-        end
-      end
-    end
-    plan.next_row = r;
-    plan.next_col = c;
-    plan.last = r >= CountW'(layers);
-    return plan;
-  endfunction
+  // which the bank layout of the operand matrices needs. The group in read
+  // is kept in registers, and the next one is planned from its end
+  // (plan_group).
 
   assign group_last = group.last;
 
