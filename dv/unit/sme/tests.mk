@@ -26,3 +26,12 @@ UNIT_TESTS += sme_step
 test-sme_step:
 	$(call tb_run,$(BUILD_DIR)/sme_step,tb_sme_step,+incdir+dv/model $(SME_STEP_SOURCES) $(SME_UNIT_DIR)/tb_sme_step.sv \
 	    $(KT_MODEL_DPI_SOURCES),,$(KT_MODEL_DPI_FLAGS),kt_sme_top)
+
+# Group plan of the step sequencer against a plan made lane by lane, from every start.
+UNIT_TESTS += sme_plan
+
+.PHONY: test-sme_plan
+
+test-sme_plan:
+	$(call tb_run,$(BUILD_DIR)/sme_plan,tb_sme_plan,rtl/pkg/kt_pkg.sv rtl/sme/kt_sme_step_pkg.sv \
+	    $(SME_UNIT_DIR)/tb_sme_plan.sv)
