@@ -11,6 +11,7 @@ module kt_sme_step_init
     input  logic                                     rst_n,
     input  logic                                     start,
     input  logic        [                       4:0] layers,
+    input  logic        [           KtMaxLayers-1:0] layer_used,  // j < layers, from a register
     input  logic                                     per_layer,  // Initialization 2
     input  logic        [                AlphaW-1:0] alpha,      // ALPHA, zero for alpha^opt
     output logic                                     row_read,   // row of A', a cycle later
@@ -79,6 +80,7 @@ module kt_sme_step_init
   logic [KtMantW-2:0] diag;
   logic row_taken;
   logic [KtLayerW-1:0] taken_layer;
+  logic [Layers-1:0] taken_column;  // j == taken_layer
   logic [KtMantW-2:0] taken_diag;
   logic [QW-1:0] diag_bits;
   kt_row_t taken_row;
@@ -101,14 +103,19 @@ module kt_sme_step_init
   // The row arrives from the intake's RAM a cycle after its read.
   always_ff @(posedge clk) begin
     taken_layer <= feed_layer;
+    for (int j = 0; j < Layers; j++) begin
+      taken_column[j] <= KtLayerW'(j) == feed_layer;
+    end
   end
 
   assign taken_diag = diag;
 
+  // The masks come from registers, because the layer count and the row
+  // index would drive every entry ahead of the multipliers.
   always_comb begin
     for (int j = 0; j < Layers; j++) begin
-      taken_row[j] = (j < int'(layers)) ? row_data[j] : '0;
-      if (j == int'(taken_layer)) begin
+      taken_row[j] = layer_used[j] ? row_data[j] : '0;
+      if (taken_column[j]) begin
         taken_row[j].q = '0;
       end
     end

@@ -108,6 +108,7 @@ module kt_sme_step_load
   logic signed [KtShiftW-1:0] base_exp;
   logic signed [ExpW-1:0] channel_shift;  // 2 (eHc - eH)
   logic [4:0] layers;
+  logic [Layers-1:0] layer_used;  // j < layers
   logic signed [DiffW-1:0] diff[Layers];  // d_i = e_i - ec_i
   logic [KtTagW-1:0] row_tag;
 
@@ -130,6 +131,7 @@ module kt_sme_step_load
       layers <= row_layers;
       for (int l = 0; l < Layers; l++) begin
         diff[l] <= DiffW'(row_info.gram.layer_exp[l]) - DiffW'(row_info.base_layer_exp[l]);
+        layer_used[l] <= l < int'(row_layers);
       end
     end
     if (init_done) begin
@@ -354,21 +356,25 @@ module kt_sme_step_load
   assign upper_read_row = pass_read ? read_row : init_row_index;
   assign base_read = pass_read;
 
+  // The initializer squares the entries of A' only, so it takes the rows
+  // without the conjugates below the diagonal, which keeps the negations
+  // off its path.
   kt_sme_step_init u_init (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (init_start),
-      .layers   (layers),
-      .per_layer(init_per_layer),
-      .alpha    (alpha),
-      .row_read (init_row_read),
-      .row_index(init_row_index),
-      .row_data (a_full),
-      .layer_exp(slot_info[load_sel].layer_exp),
-      .done     (init_finished),
-      .c_value  (c_value),
-      .v_value  (v_value),
-      .lz       (init_lz)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (init_start),
+      .layers    (layers),
+      .layer_used(layer_used),
+      .per_layer (init_per_layer),
+      .alpha     (alpha),
+      .row_read  (init_row_read),
+      .row_index (init_row_index),
+      .row_data  (upper_data),
+      .layer_exp (slot_info[load_sel].layer_exp),
+      .done      (init_finished),
+      .c_value   (c_value),
+      .v_value   (v_value),
+      .lz        (init_lz)
   );
 
   // INIT SEQUENCE
