@@ -433,7 +433,7 @@ Steps
 
 The step stream is a second inverse producer beside the Cholesky engine. It works in three overlapped stages:
 
-- Intake (``kt_sme_step_load``) has two request slots. In adaptive mode the base rows land in a RAM and, once Lz is known, a pass of one row per cycle turns them into Z. In approximate mode ``kt_sme_step_init`` forms the weighted row norms, the reciprocals and alpha, and the pass writes the diagonal. The pass takes three stages per row: the reads of the base row and of the row of A' with the shift amounts, the shifts with the saturation, and the rounding increments with the writes. It writes the row of A' into compute's banks at the second stage and the row of conj(Z) at the third. Intake moves on to the other slot after the first stage of the last row and marks the slot full at the second. The last row of Z lands a cycle later, while compute may read the first group of the request, which reads rows of Z below U - 1 only. The initializer reads one row of A' per cycle from intake's RAM, squares it, sums the 16 terms of a row norm in carry-save form and resolves the sum in two half-width stages. F is accumulated in two halves with the carry between them registered. The bit counts and normalizations of S_i and F each take a stage of their own ahead of the reciprocal. The operands of each entry product are selected a stage ahead of it, and the product is split at bit 9 of the reciprocal into two halves, which are added in the next stage. For alpha^opt the factor U is applied to gF once per request, before the first entry.
+- Intake (``kt_sme_step_load``) has two request slots. In adaptive mode the base rows land in a RAM and, once Lz is known, a pass of one row per cycle turns them into Z. In approximate mode ``kt_sme_step_init`` forms the weighted row norms, the reciprocals and alpha, and the pass writes the diagonal. The pass takes three stages per row: the reads of the base row and of the row of A' with the shift amounts, the shifts with the saturation, and the rounding increments with the writes. It writes the row of A' into compute's banks at the second stage and the row of conj(Z) at the third. Intake moves on to the other slot after the first stage of the last row and marks the slot full at the second. The last row of Z lands a cycle later, while compute may read the first group of the request, which reads rows of Z below U - 1 only. The initializer reads one row of A' per cycle from intake's RAM, as stored and without the conjugates below the diagonal, because it needs only the squares of the entries. It squares the row, sums the 16 terms of a row norm in carry-save form and resolves the sum in two half-width stages. F is accumulated in two halves with the carry between them registered. The bit counts and normalizations of S_i and F each take a stage of their own ahead of the reciprocal. The operands of each entry product are selected a stage ahead of it, and the product is split at bit 9 of the reciprocal into two halves, which are added in the next stage. For alpha^opt the factor U is applied to gF once per request, before the first entry.
 - Compute (``kt_sme_step_seq`` and ``kt_sme_step_tail``) issues a group of entries into the array whenever it is granted: every entry of T, then the upper triangle of P for each Neumann term. A group holds eight entries at U <= 8, entry 2l and 2l+1 in the two halves of lane l, and four entries above. Rows are visited alternately forward and backward, so the columns of a group lie within four consecutive indices wherever it changes rows. Each group is planned from where the one before ends, and every entry is placed from that start by counting the rows that begin before it, so the plan is no chain from lane to lane. ``make test-sme_plan`` compares the plan from every start with one made lane by lane and walks every request of T and P through it. The group in the sequencer's registers reads its operands from the banks, and the data wait in the RAM outputs until the array takes the group, so a group is read in the cycle the one before it issues. A request of four layers or more reads its first group as it starts, because that group reads no row of Z that is still being written. An entry of P in row i is read once row i of R' is written, so the two phases overlap. Between terms the rounded P is copied into W, starting with the end of the term. The next request starts with the read of the last group of the one before, so the array sees no gap between requests. T is shifted with its rounding bit kept apart, so I - T is formed and saturated on 21 bits. The imaginary part of T is minus that of the sum, and R' takes the sum's imaginary part rounded half down, which equals minus the rounded imaginary part of T and needs no negation ahead of the shift. The Z term of P is shifted beside the last stage of the dot products, and P is added in two half-width stages, with the rounding bit of Z as the carry into the low half. The bit count of a group of P is that of the OR of its folded components. In the test every 16 x 16 partial product of the residual powers has operand registers of its own. The weighted norm (``kt_sme_step_norm``) sums the eight weighted terms of a group, all non-negative, so its saturating sum is the same in any grouping. The norm and the test (``kt_sme_step_test``) are fully pipelined.
 - Output (``kt_sme_step_out``) reads one of two P buffers and rounds one full Hermitian row per cycle, so the rows of one request leave while the next one is computed. A row is rounded in two stages, the shift and the saturation first and an 18-bit increment second. The rounding bit of a conjugated entry enters the increment inverted, so the negation needs no carry of its own. The copy of P into W is rounded the same way. Responses leave in request order and the link has no back-pressure.
 
