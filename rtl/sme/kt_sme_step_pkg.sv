@@ -150,7 +150,7 @@ package kt_sme_step_pkg;
           r[p] = row + StepCountW'(k);
           c[p] = base[k] + StepCountW'(p);
           lane_col[p] = (row[0] != (k % 2 == 1)) ? KtLayerW'(mirror[k] - StepCountW'(p))
-                                        : KtLayerW'(base[k] + StepCountW'(p));
+                                                 : KtLayerW'(base[k] + StepCountW'(p));
           live[p] = in_request && StepCountW'(k) != rows_left;
         end
         if (reached[k] && offset[k] == PlanW'(p + 1)) begin
