@@ -76,7 +76,7 @@ Three cover points were missed in the previous run, and each is now dealt with:
 - Mutant ``m34`` is proved equivalent: it widens the cast of the layer count from 6 to 7 bits in an unsigned comparison with a 6-bit index, and zero extension gives the same result at either width. ``make mutants-equiv`` proves ``kt_precoder_out`` with the mutant equal to the design.
 - Mutant ``m23`` is waived: it widens the lane array of the demapper's FIFO word from four lanes to six. The two added lanes are never written or read, because the four lanes in use keep their bit positions and the output takes them alone. The wider word moves ``kt_fifo`` from flops to its RAM path, and ``make formal`` proves the same count, ready, valid and word order at the ports of both paths (``fifo:flops``, ``fifo:ram``). The equivalence is shown by reasoning, because the two FIFO paths do not match register for register and the equivalence passes cannot pair them. With the merge, the proof of ``kt_demap`` still fails at the bits of the output's LLR lanes, whose words come from a RAM in the mutant and from flops in the design, and it ended without a result after 6 minutes under a 6 GB memory limit. It is not in ``dv/mutants/equiv.tsv``.
 - Mutant ``m50`` is waived: it gives the slot state array of ``kt_sme_step_load`` a third entry that no index reaches, so the design is unchanged. The equivalence proof of the module did not finish within 1,200 s, so the equivalence is shown by reasoning.
-- Mutant ``m74`` survives: it indexes the four P line registers of ``kt_sme_step_store`` with three bits of the write index instead of two. The language reads an unknown value past the end of the array, but the four-state simulator returned in-range lines for indices 4 to 7 of this 1,792-bit-wide unpacked array, where a narrow array in a small test does read unknown. It is neither proved equivalent nor waived, and it needs a test that fails on such a read, or an assertion on the index range.
+- Mutant ``m74`` survives: it indexes the four P line registers of ``kt_sme_step_store`` with three bits of the write index instead of two. ``make test-sme_step`` starts the engine from a random two-state value, and both simulators then take an index past the end of that array modulo its size, so the mutant writes and reads exactly the rows that the design does, and no check on the design's signals can tell them apart. ``make lint`` refuses the mutant (Verilator's WIDTHTRUNC on the index), but the mutant run counts failed simulations only. It is neither proved equivalent nor waived.
 - Mutant ``m67`` is proved equivalent: the rounding function returns two more bits, which the assignment drops (``dv/mutants/equiv.tsv``).
 - Mutant ``m69`` is proved equivalent: the carry-save helper builds a third word that its return value drops (``dv/mutants/equiv.tsv``).
 - Mutant ``m70`` is proved equivalent: a wider cast of one term of the upper half sum gives the same value (``dv/mutants/equiv.tsv``).
@@ -244,7 +244,7 @@ The rows of the demapper lane, the registers and job queue, the scheduler, the C
 The units that are not finished:
 
 - The scheduler's routing errors came from the 128 x 64 register file, whose M4 power pins begin 24 nm from its edge pins, where wide M4 needs 72 nm. A layout of the window banks alone kept 6,610 rule errors on 128 x 64 macros and routed clean on 64 x 64 ones. The RAM wrapper no longer offers that macro, so the scheduler holds 186 macros of 64 x 64 and 14 of 32 x 46 in a core at 30% utilization (``syn/kt_bp_sched_flat.mk``), about 73,600 um^2 of macros with halos against 45,500 before, because the platform has no larger two-port macro. In the full design the precoder's channel tap FIFO takes 68 macros of 64 x 64 instead of 34 of 128 x 64. The routed scheduler holds 45,043 hold buffers, which have not been looked into. Synthesized alone its netlist misses the clock by 2,180.3 ps before layout, because one window write address drives the address pins of all 150 window macros unbuffered, and the layout buffers it and meets setup.
-- The small-matrix engine (``kt_sme_flat``, equalization and steps on the shared array with banked step storage) synthesizes to 1,018,794 cells, 194,962 registers, 55 macros of 32 x 46 and 152,746 um^2 (``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``). The synthesis estimate meets 3,125 ps with 61 ps to spare, but the netlist misses it by 343.4 ps (TNS -6,714.5 ps), with every reported path in the lane-to-lane chain of the step sequencer's group plan. Planning each lane from the group's start rather than from the lane before it should shorten that chain. The engine has not been laid out.
+- The small-matrix engine (``kt_sme_flat``, equalization and steps on the shared array with banked step storage) synthesizes to 1,043,484 cells, 194,994 registers, 55 macros of 32 x 46 and 154,113 um^2 (``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``). The synthesis estimate meets 3,125 ps with 19 ps to spare, and the netlist misses it by 149.4 ps (TNS -1,356.7 ps) on 34 endpoints, all in the first product and shift of the gain (``u_gain.raw_term1``), which has 115.1 ps of netlist slack when the gain is synthesized alone. The step sequencer's group plan (+76.8 ps) and the initializer's squares (+50.0 ps) meet the clock in the same run. Their earlier misses, -343.4 ps and -128.0 ps, came from the plan's chain from lane to lane, now planned from the group's start, and from the row rotation, conjugates and masks ahead of the squares, now read as stored and taken from registers. The synthesis trades spare time on every path for area down to its estimate margin, so each fix moved the worst netlist path to another adder rather than leaving margin.
 - The transform pass holds 260 RAM macros of 128 x 64 and 23 register files of 32 x 46, each with its signal pins along one edge. The macro placer packed them about 2 um apart over the whole die, 220 of the 230 pairs of neighbouring macros had a pin edge facing that gap, and global routing stopped on congestion (22,940 overflowing edges). A global route of that placement alone left every overflowing gcell within 3 um of a macro, most of them on M6 and M7. ``syn/macro_columns.tcl`` now places the macros in columns whose pin edges face channels of standard cells (13 columns of 23 and 7 channels of 42.3 um on the same 540 x 540 um die), and the unit routes in 28.5 minutes and 6.1 GB. Its layout holds 29,792 hold buffers, which have not been looked into, and its hold slack at the slow corner is 1.9 ps. Its worst setup path at WC runs from the fence tag of the pass into the read slot's filled flags through about 40 hold buffers.
 
 The IDFT's ``make pnr`` run stopped at fill insertion when the disk was full, and the flow was then run again in full on the netlist of that run's synthesis, with the same settings. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
