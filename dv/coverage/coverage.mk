@@ -57,12 +57,14 @@ COV_BUILD_bfm_selftest := $(COV_DIR)/top/bfm_selftest/bfm_selftest
 COV_SHARED := chol_rate:chol
 cov_folder  = unit/$(or $(patsubst $(1):%,%,$(filter $(1):%,$(COV_SHARED))),$(1))
 
-# UNIT BUILD OPTIMIZATION
-# A unit testbench runs for seconds, so its C++ compiles without optimization, which takes about a
-# third of the CPU time of -Os on chol_small. The units named here run long enough in Verilator to
-# keep -Os.
+# C++ OPTIMIZATION
+# The optimized coverage builds compile at -O1, because GCC spends about ten times as long at -Os
+# or -O2 on the design's large evaluation functions (157 s against 13 s of CPU for one file of 1.7 MB
+# in the top-level testbench build). A unit testbench runs for seconds, so its C++ compiles without
+# optimization. The units named here run long enough in Verilator to be optimized.
+COV_OPT            := -O1
 COV_UNIT_OPTIMIZED := sched_sme idft sme sme_step precoder
-cov_unit_flags      = $(if $(filter $(1),$(COV_UNIT_OPTIMIZED)),,-MAKEFLAGS OPT_FAST=-O0)
+cov_unit_flags      = -MAKEFLAGS OPT_FAST=$(if $(filter $(1),$(COV_UNIT_OPTIMIZED)),$(COV_OPT),-O0)
 
 # RUN ONE TEST
 # The run option gets a fresh file name from mktemp for every simulator run, because one test
@@ -88,12 +90,17 @@ coverage: $(COV_RUNS)
 	python3 dv/coverage/report.py --dir $(COV_DIR) --min $(COV_MIN) --tool $(VERILATOR_COVERAGE) \
 	    --no-data '$(COV_NO_DATA)' $(COV_TESTS)
 
+# Each build holds a lock, because the smoke test of make test can ask for the top-level build
+# (TOP_SMOKE_SHARED in dv/tests/tests.mk) while this step makes it. COV_BUILD_LOG names the log
+# of that second caller, which must not truncate the log of the build under way.
+COV_BUILD_LOG ?= build_$*
+
 cov-build-top_tb cov-build-top_min cov-build-bfm_selftest: cov-build-%:
 	mkdir -p $(COV_DIR)/top
-	$(COV_LEAVE_JOBSERVER_$*) $(MAKE) -s $(COV_TOP_ENV) $(COV_BUILD_$*) > $(COV_DIR)/top/build_$*.log 2>&1 || \
-	    { tail -n 20 $(COV_DIR)/top/build_$*.log; exit 1; }
+	$(COV_LEAVE_JOBSERVER_$*) flock $(COV_DIR)/top/build_$*.lock $(MAKE) -s $(COV_TOP_ENV) $(COV_BUILD_$*) \
+	    > $(COV_DIR)/top/$(COV_BUILD_LOG).log 2>&1 || { tail -n 20 $(COV_DIR)/top/$(COV_BUILD_LOG).log; exit 1; }
 
-cov-build-top_tb: COV_BUILD_JOBS := -j $(COV_TOP_JOBS)
+cov-build-top_tb: COV_BUILD_JOBS := -j $(COV_TOP_JOBS) -MAKEFLAGS OPT_FAST=$(COV_OPT)
 
 $(addprefix cov-run-top-,$(COV_TOP_TB)): cov-run-top-%: cov-build-top_tb
 	@$(call cov_run,$*,top)

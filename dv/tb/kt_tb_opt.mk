@@ -14,5 +14,5 @@ KT_TB_PROCESS_OBJS := $(patsubst %.cpp,%.o,$(shell awk '$(KT_TB_TIMED_ONLY)' \
                         $(filter-out %Slow.cpp,$(wildcard $(VM_PREFIX)_*.cpp))))
 
 $(KT_TB_PROCESS_OBJS): $(VK_PCH_H).slow.gch
-$(KT_TB_PROCESS_OBJS): OPT_FAST := $(OPT_SLOW)
+$(KT_TB_PROCESS_OBJS): override OPT_FAST := $(OPT_SLOW)
 $(KT_TB_PROCESS_OBJS): VK_PCH_I_FAST := $(VK_PCH_I_SLOW)
