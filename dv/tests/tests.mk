@@ -97,9 +97,25 @@ TOP_TESTS += top_smoke_fourstate top_smoke_verilator
 test-top_smoke_fourstate:
 	$(call fourstate_run,$(BUILD_DIR)/top/$@,kt_tb_top,$(TOP_SOURCES),+seed=$(SEED) +test=top_smoke)
 
+ifneq ($(TOP_SMOKE_SHARED),1)
 test-top_smoke_verilator:
 	$(call verilator_run,$(BUILD_DIR)/top_tb_smoke,kt_tb_top,$(TOP_SOURCES),+seed=$(SEED) +test=top_smoke, \
 	    $(KT_MODEL_DPI_FLAGS) -MAKEFLAGS 'OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0')
+else
+# SHARED SMOKE BUILD
+# With TOP_SMOKE_SHARED=1, as in CI, the smoke test runs on the coverage build of the same
+# testbench, which the coverage step makes anyway, and it waits for that build under its lock or
+# makes it when the coverage step has not. The recipe calls $(MAKE_COMMAND) and not $(MAKE), so
+# that the dry run of dv/run_tests.py prints the build and does not start it. The test is no
+# longer among the first to start, because most of its time is now spent waiting for the build.
+TEST_FIRST := $(filter-out top_smoke_verilator,$(TEST_FIRST))
+
+test-top_smoke_verilator:
+	mkdir -p $(BUILD_DIR)/top_tb_smoke
+	$(MAKE_COMMAND) -s cov-build-top_tb COV_BUILD_LOG=build_top_tb_smoke
+	echo "[sim] simulation ran" && $(COV_BUILD_top_tb) $(VERILATOR_RUN) +seed=$(SEED) +test=top_smoke \
+	    +verilator+coverage+file+$(BUILD_DIR)/top_tb_smoke/coverage.dat
+endif
 
 # Reset from unknown state on the RTL, with the port checks of make netlist-xstart. It runs in the
 # four-state simulator whatever SIM says, because a two-state run has no unknown state to start from.
