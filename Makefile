@@ -102,7 +102,7 @@ MUTANT_TIMEOUT ?= 900
 EQUIV_TIMEOUT  ?= 1200
 
 check-tools: tools-check
-	@for tool in $(VERILATOR) slang python3 g++; do command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+	@for tool in $(VERILATOR) slang python3 g++ flock; do command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
 
 clean:
 	rm -rf $(BUILD_DIR)
