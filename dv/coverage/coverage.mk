@@ -23,7 +23,7 @@ COV_SIM_FREE := model_selftest model_idft_saturation model_idft_gathered model_c
 
 # Runs start in the order of COV_RUNS, so the longest ones are put first: the top-level tests in
 # the order of TEST_FIRST, and the unit tests with the longest builds in the order below.
-COV_UNIT_FIRST := sched_sme idft sme sme_step precoder chol chol_small
+COV_UNIT_FIRST := sched_sme idft sme sme_step precoder pack pack_macros chol chol_small
 cov_order       = $(filter $(2),$(1)) $(filter-out $(1),$(2))
 
 # The top-level tests share one testbench build, the minimal-build tests (named top_min_*) and the
@@ -59,11 +59,12 @@ cov_folder  = unit/$(or $(patsubst $(1):%,%,$(filter $(1):%,$(COV_SHARED))),$(1)
 
 # C++ OPTIMIZATION
 # The optimized coverage builds compile at -O1, because GCC spends about ten times as long at -Os
-# or -O2 on the design's large evaluation functions (157 s against 13 s of CPU for one file of 1.7 MB
-# in the top-level testbench build). A unit testbench runs for seconds, so its C++ compiles without
-# optimization. The units named here run long enough in Verilator to be optimized.
+# or -O2 on the design's large evaluation functions (157 s against 13 s of CPU for one file of
+# 1.7 MB in the top-level testbench build). Most unit testbenches run for seconds, so their C++
+# compiles without optimization. The units named here run long enough in Verilator to be
+# optimized (pack takes 164 s of CPU at -O0 and 83 s at -O1, build and run).
 COV_OPT            := -O1
-COV_UNIT_OPTIMIZED := sched_sme idft sme sme_step precoder
+COV_UNIT_OPTIMIZED := sched_sme idft sme sme_step precoder pack pack_macros
 cov_unit_flags      = -MAKEFLAGS OPT_FAST=$(if $(filter $(1),$(COV_UNIT_OPTIMIZED)),$(COV_OPT),-O0)
 
 # RUN ONE TEST
