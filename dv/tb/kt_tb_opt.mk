@@ -14,5 +14,6 @@ KT_TB_PROCESS_OBJS := $(patsubst %.cpp,%.o,$(shell awk '$(KT_TB_TIMED_ONLY)' \
                         $(filter-out %Slow.cpp,$(wildcard $(VM_PREFIX)_*.cpp))))
 
 $(KT_TB_PROCESS_OBJS): $(VK_PCH_H).slow.gch
+# an override, because the coverage build sets OPT_FAST on the command line
 $(KT_TB_PROCESS_OBJS): override OPT_FAST := $(OPT_SLOW)
 $(KT_TB_PROCESS_OBJS): VK_PCH_I_FAST := $(VK_PCH_I_SLOW)
