@@ -6,11 +6,3 @@
 export DIE_AREA  = 0 0 600 600
 export CORE_AREA = 5 5 595 595
 export MACRO_PLACEMENT_TCL = $(dir $(SDC_FILE))macro_columns.tcl
-
-# The clock tree of 195,000 registers spans 507 to 962 ps at the slow
-# corner, and with every port on the nearest edge some 20,500 registers fed
-# straight from inputs missed hold by up to 581 ps against the earliest
-# arrival. The inputs are therefore placed near the clock port, and the
-# placement density is lowered to leave the hold buffers room.
-export PRE_IO_PLACEMENT_TCL = $(dir $(SDC_FILE))kt_sme_flat_pins.tcl
-export PLACE_DENSITY = 0.55
