@@ -40,7 +40,7 @@ Targets not met or not measured
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 32 ps to spare (``make synth``), but four units miss the clock on the unbuffered netlist, by up to 77.9 ps in the precoder. The full design has not been laid out. The section below gives the figures per unit.
 - No IDFT netlist is shown equivalent to its RTL. Split by unit on netlists synthesized alone, the output unit (``kt_idft_out``) is proved, and stages 0 and 3 ended undecided after 3,600 s and 2,700 s of wall time on a loaded machine, with a finding of a read past the end of a 42-entry table (``kt_idft_stage.sv``). Stages 1 and 2 were not run. The routed packer's check ended undecided after 1,200 s, and its reference holds unknown values on the read data of its line buffers that have not been traced.
 - ``.ci/run`` is to take about half an hour on 8 cores, and it does not. It runs every step after ``make check-tools`` side by side, with the longest jobs of each started first, and prints the wall time, the CPU time and the load of each step. A clean-clone run on this machine (8 cores) took 65.5 minutes in all: elab 56 s, lint 238 s, formal 653 s (1,226 s of CPU), mutants 1,468 s (1,779 s of CPU), test 1,586 s (4,043 s of CPU) and coverage 3,920 s (10,609 s of CPU), each from its line in ``build/ci``. For 20 of those minutes a second clean-clone run shared the machine (load average up to 35). The run needs about 17,800 s of CPU, so it cannot end within 30 minutes on 8 cores even with every core busy, and coverage alone takes 60% of it. Most of that is the Verilator builds with coverage: the top-level testbench build took about 55 minutes of wall time on its four jobs, and every unit build compiles one file at a time on the coverage step's make slots. The coverage step now has one make slot per core, which was not run to its end. A 2-core machine has not been tried, and from the CPU time it would need about 150 minutes, more than CI allows.
-- Unit layouts (``make pnr``) are not complete. Every unit but the small-matrix engine, twelve in all, routes on the RTL of this release with no rule error and no negative setup or hold slack at either corner. The small-matrix engine has not been laid out. Three routed netlists are proved equal to their RTL on the current RTL (the demapper lane, the registers with the job queue, and the write manager). The synthesized netlist of the top with the Gram array at 64 lanes passes the X-start check and ``top_smoke`` (``make netlist-xstart``, ``make netlist-test``). It is synthesized with every module kept, because the flat synthesis ran out of memory at 13.3 GB. The section "Layout of the units" below gives the figures.
+- Unit layouts (``make pnr``) are not complete. Every unit but the small-matrix engine, twelve in all, routes on the RTL of this release with no rule error and no negative setup or hold slack at either corner. The small-matrix engine is placed but misses hold after its clock tree and has no routed layout (section "Layout of the units"). Three routed netlists are proved equal to their RTL on the current RTL (the demapper lane, the registers with the job queue, and the write manager). The synthesized netlist of the top with the Gram array at 64 lanes passes the X-start check and ``top_smoke`` (``make netlist-xstart``, ``make netlist-test``). It is synthesized with every module kept, because the flat synthesis ran out of memory at 13.3 GB. The section "Layout of the units" below gives the figures.
 
 Coverage and mutants
 --------------------
@@ -245,6 +245,7 @@ The units that are not finished:
 
 - The scheduler's routing errors came from the 128 x 64 register file, whose M4 power pins begin 24 nm from its edge pins, where wide M4 needs 72 nm. A layout of the window banks alone kept 6,610 rule errors on 128 x 64 macros and routed clean on 64 x 64 ones. The RAM wrapper no longer offers that macro, so the scheduler holds 186 macros of 64 x 64 and 14 of 32 x 46 in a core at 30% utilization (``syn/kt_bp_sched_flat.mk``), about 73,600 um^2 of macros with halos against 45,500 before, because the platform has no larger two-port macro. In the full design the precoder's channel tap FIFO takes 68 macros of 64 x 64 instead of 34 of 128 x 64. The routed scheduler holds 45,043 hold buffers, which have not been looked into. Synthesized alone its netlist misses the clock by 2,180.3 ps before layout, because one window write address drives the address pins of all 150 window macros unbuffered, and the layout buffers it and meets setup.
 - The small-matrix engine (``kt_sme_flat``, equalization and steps on the shared array with banked step storage) synthesizes to 1,043,484 cells, 194,994 registers, 55 macros of 32 x 46 and 154,113 um^2 (``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``). The synthesis estimate meets 3,125 ps with 19 ps to spare, and the netlist misses it by 149.4 ps (TNS -1,356.7 ps) on 34 endpoints, all in the first product and shift of the gain (``u_gain.raw_term1``), which has 115.1 ps of netlist slack when the gain is synthesized alone. The step sequencer's group plan (+76.8 ps) and the initializer's squares (+50.0 ps) meet the clock in the same run. Their earlier misses, -343.4 ps and -128.0 ps, came from the plan's chain from lane to lane, now planned from the group's start, and from the row rotation, conjugates and masks ahead of the squares, now read as stored and taken from registers. The synthesis trades spare time on every path for area down to its estimate margin, so each fix moved the worst netlist path to another adder rather than leaving margin.
+- The small-matrix engine has no routed layout. It is laid out flat on a die of 600 x 600 um, with its 55 register files in the two edge columns of ``syn/macro_columns.tcl`` (``make pnr PNR_UNITS=kt_sme_flat``, ``syn/kt_sme_flat.mk``), on the RTL with the group plan from the group's start and before the initializer's mask registers (1,036,630 cells). Placement took about 16 minutes and 8.9 GB. The clock tree of 195,066 sinks reaches them between 507 and 963 ps at WC, and about 20,000 registers fed straight from input ports then miss hold by up to 588 ps, because ``syn/port_budget.tcl`` moves the input budgets by the earliest clock arrival over both corners, 304 ps at BC. The hold repair after the clock tree inserted 110,367 buffers and ended at -483.1 ps (TNS -756,439 ps). Setup was met until then (+156.1 ps at WC), and the cells moved for the hold buffers brought it to -16.1 ps. In a run continued from that database with the repair after global routing skipped, which is not a ``make pnr`` result, global routing left 2,697 overflowing gcells, setup at +7.0 ps and hold at -235.6 ps on 10,534 endpoints, among them one path between registers, from a Y RAM macro into a lane operand register (-155.0 ps at WC, from skew between their clock branches). Its detailed routing was stopped at 13.3 GB when the machine ran out of memory beside another layout. Per-corner input budgets, a skew limit on the clock tree and a layout in parts have not been tried.
 - The transform pass holds 260 RAM macros of 128 x 64 and 23 register files of 32 x 46, each with its signal pins along one edge. The macro placer packed them about 2 um apart over the whole die, 220 of the 230 pairs of neighbouring macros had a pin edge facing that gap, and global routing stopped on congestion (22,940 overflowing edges). A global route of that placement alone left every overflowing gcell within 3 um of a macro, most of them on M6 and M7. ``syn/macro_columns.tcl`` now places the macros in columns whose pin edges face channels of standard cells (13 columns of 23 and 7 channels of 42.3 um on the same 540 x 540 um die), and the unit routes in 28.5 minutes and 6.1 GB. Its layout holds 29,792 hold buffers, which have not been looked into, and its hold slack at the slow corner is 1.9 ps. Its worst setup path at WC runs from the fence tag of the pass into the read slot's filled flags through about 40 hold buffers.
 
 The IDFT's ``make pnr`` run stopped at fill insertion when the disk was full, and the flow was then run again in full on the netlist of that run's synthesis, with the same settings. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
