@@ -45,7 +45,7 @@ Targets not met or not measured
 Coverage and mutants
 --------------------
 
-``make coverage`` in the clean-clone ``.ci/run`` on this release's RTL measured 98.9% of the RTL's lines (6,967 of 7,044) and 98.6% of its branches (2,181 of 2,212), above the 90% asked for, and hit 158 of the 159 cover points of the checkers. The missed point, ``c_rows_finished_together`` of the step engine, is listed below. Coverage took 3,920 s of wall time and 10,609 s of CPU. The four cover points missed and the unit test that failed in an earlier run were dealt with as follows:
+``make coverage`` in the clean-clone ``.ci/run`` on this release's RTL measured 98.9% of the RTL's lines (6,937 of 7,014) and 98.6% of its branches (2,173 of 2,204), above the 90% asked for, and hit 158 of the 159 cover points of the checkers. The missed point, ``c_rows_finished_together`` of the step engine, is listed below. Coverage took 2,262 s of wall time and 6,096 s of CPU in that run, with the design's files of the optimized Verilator builds compiled at -O1. The four cover points missed and the unit test that failed in an earlier run were dealt with as follows:
 
 - The unit test ``dfts_pass`` failed under Verilator, with wrong rho_bar and LLR scales from cycle 94 on. The RTL was not at fault. The testbench lowered the tap's valid after a beat and raised it again for the next beat in the same time step, both with nonblocking assignments from one suspended process. The Verilator release in use (5.052) keeps the first of two such writes, where the language keeps the last, so every beat that followed another without a gap was hidden and the sums of mu missed most of their terms. The testbench now writes each driven signal at most once per clock edge. Its comparisons use ``!==`` and it reports unknown handshakes and fields, so no unknown value passes a check in the four-state run, and it fails on any error (before, it failed only past 20 errors). It passes in both simulators, and ``make coverage COV_TESTS="dfts_pass prec_tap"`` hits ``c_beat_stalled``, and ``top_dfts_backpressure`` reaches it at the top level (55,878 cycles in the coverage build of the top-level testbench, run alone at seed 1).
 - The new unit test ``prec_tap`` hits ``c_buffer_full``, ``c_link_held_by_tap`` and ``c_drop_behind_inverse`` of the channel tap in the same run, with every line and branch of the tap. No top-level test reaches the three, and the first two cannot be reached from the ports. A channel stays in the tap buffer only while its subcarrier is between the two taps, where the window and the Gram array hold about 70 subcarriers, so at 64 antennas no more than seven channels (224 beats) wait there. ``top_precoder_backpressure`` stops the write port for 300 to 3,000 cycles at a time and ``top_precoder_abort`` for 12,000 cycles around an abort, and the buffer peaks at 192 and 200 of its 256 beats, with the link never held by the tap.
