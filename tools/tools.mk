@@ -31,6 +31,7 @@ EQ_PARAMS  ?= $(PNR_PARAMS_$(EQ_UNIT))
 EQ_CLOCKS  ?= clk
 EQ_RESET   ?=
 EQ_BUDGET  ?= 3600
+EQ_GOLDEN_X ?= free
 
 
 # LIBRARIES
@@ -192,7 +193,7 @@ eqcheck:
 	   echo "verilog_design2_top: '$(EQ_UNIT)'"; \
 	   echo "liberty_files: [$(call yaml_list,$(realpath $(SYNTH_LIBS)))]"; \
 	   echo "mode: replace"; \
-	   echo "golden_x: free"; \
+	   echo "golden_x: $(EQ_GOLDEN_X)"; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: [$(call yaml_list,$(EQ_CLOCKS))]"; \
 	   echo "hints: ['out/st']"; \
