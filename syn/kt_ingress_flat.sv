@@ -10,6 +10,7 @@ module kt_ingress_flat
     input  logic         [    KtTagW-1:0]                  tile_tag,
     input  logic         [     KtRbW-1:0]                  tile_index,
     input  logic                                           tile_last,
+    input  logic                                           tile_upper,
     output logic                                           tile_ready,
     input  logic                                           chn_rsp_valid,
     input  logic         [KtChnDataW-1:0]                  chn_rsp_data,
@@ -53,6 +54,7 @@ module kt_ingress_flat
   assign tile_link.tag = tile_tag;
   assign tile_link.tile = tile_index;
   assign tile_link.last = tile_last;
+  assign tile_link.upper = tile_upper;
   assign tile_ready = tile_link.ready;
 
   // READ BEATS
