@@ -38,9 +38,8 @@ Targets not met or not measured
 - Adaptive mode with every step promoted is to run no slower than exact mode. On the full carrier it takes 122,235 cycles alone against 121,680 (0.46% more) and 120,166 cycles per slot for two slots back to back against 119,613 (0.46% more), so ``make perf`` fails on both comparisons, and a 24-RB job takes 3.9% longer (``top_promotion_rate``, listed above). The other lines of ``make perf`` pass.
 - The ``make perf`` figures are from seed 1, on the RTL with the banked storage of the step engine. Each job's inputs are drawn when the job is built, after the earlier jobs have run, so a change of timing gives later jobs other channels, and the jobs of target 1 now promote 317 and 309 steps where they promoted 0 and 290 before. The exact jobs take the same cycles as before, and the 16-layer adaptive job, on the same inputs, 796 fewer. At seeds 2 and 3 full promotion is 1.18% slower and 0.09% faster than exact mode alone, and 0.14% and 0.37% slower in two slots, so the full-promotion comparison of ``make perf`` varies with the seed by more than the margin it tests.
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 32 ps to spare (``make synth``), but four units miss the clock on the unbuffered netlist, by up to 77.9 ps in the precoder. The full design has not been laid out. The section below gives the figures per unit.
-- No IDFT netlist is shown equivalent to its RTL. Split by unit on netlists synthesized alone, the output unit (``kt_idft_out``) is proved, and stages 0 and 3 ended undecided after 3,600 s and 2,700 s of wall time on a loaded machine, with a finding of a read past the end of a 42-entry table (``kt_idft_stage.sv``). Stages 1 and 2 were not run. The routed packer's check ended undecided after 1,200 s, and its reference holds unknown values on the read data of its line buffers that have not been traced.
-- ``.ci/run`` is to take about half an hour on 8 cores, and it does not. It runs every step after ``make check-tools`` side by side, with the longest jobs of each started first, and prints the wall time, the CPU time and the load of each step. A clean-clone run on this machine (8 cores) took 65.5 minutes in all: elab 56 s, lint 238 s, formal 653 s (1,226 s of CPU), mutants 1,468 s (1,779 s of CPU), test 1,586 s (4,043 s of CPU) and coverage 3,920 s (10,609 s of CPU), each from its line in ``build/ci``. For 20 of those minutes a second clean-clone run shared the machine (load average up to 35). The run needs about 17,800 s of CPU, so it cannot end within 30 minutes on 8 cores even with every core busy, and coverage alone takes 60% of it. Most of that is the Verilator builds with coverage: the top-level testbench build took about 55 minutes of wall time on its four jobs, and every unit build compiles one file at a time on the coverage step's make slots. The coverage step now has one make slot per core, which was not run to its end. A 2-core machine has not been tried, and from the CPU time it would need about 150 minutes, more than CI allows.
-- Unit layouts (``make pnr``) are not complete. Every unit but the small-matrix engine, twelve in all, routes on the RTL of this release with no rule error and no negative setup or hold slack at either corner. The small-matrix engine is placed but misses hold after its clock tree and has no routed layout (section "Layout of the units"). Three routed netlists are proved equal to their RTL on the current RTL (the demapper lane, the registers with the job queue, and the write manager). The synthesized netlist of the top with the Gram array at 64 lanes passes the X-start check and ``top_smoke`` (``make netlist-xstart``, ``make netlist-test``). It is synthesized with every module kept, because the flat synthesis ran out of memory at 13.3 GB. The section "Layout of the units" below gives the figures.
+- No IDFT netlist is shown equivalent to its RTL. Split by unit on netlists synthesized alone, the output unit (``kt_idft_out``) is proved, and stages 0 and 3 ended undecided after 3,600 s and 2,700 s of wall time on a loaded machine, with a finding of a read past the end of a 42-entry table (``kt_idft_stage.sv``). Stages 1 and 2 were not run. The routed packer and scheduler are proved equal to their RTL only where the RTL is defined, and their full proofs ended without an answer after 2,981 s and 1,200 s (section "Layout of the units").
+- Unit layouts (``make pnr``) are not complete. Every unit but the small-matrix engine, twelve in all, routes on the RTL of this release with no rule error and no negative setup or hold slack at either corner. The small-matrix engine is placed but misses hold after its clock tree and has no routed layout (section "Layout of the units"). Five routed netlists are proved equal to their RTL on the current RTL (the demapper lane, the registers with the job queue, the write and read managers, and the precoder), and the packer and the scheduler only where their RTL is defined. The synthesized netlist of the top with the Gram array at 64 lanes passes the X-start check and ``top_smoke`` (``make netlist-xstart``, ``make netlist-test``). It is synthesized with every module kept, because the flat synthesis ran out of memory at 13.3 GB. The section "Layout of the units" below gives the figures.
 
 Coverage and mutants
 --------------------
@@ -254,13 +253,21 @@ The packer misses hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a marg
 
 We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners, so the input hold check and the output setup check are pessimistic. The input setup check is optimistic by the spread of the insertion delay between the corners and across the unit's registers.
 
-The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST`` set to the routed ``6_final.v``, proves three routed units equal to their RTL:
+The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST`` set to the routed ``6_final.v``, proves five routed units equal to their RTL. The read manager and the precoder were laid out again on the RTL of this release for the proof, and their layouts match the rows above figure for figure, as do those of the packer and the scheduler.
 
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset.
 - ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles, on the RTL of this release. Its reference no longer holds an unknown constant, because the producer index is now written under one enable with a two-way data select.
 - ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, on the RTL of this release. Its reference holds unknown constants (finding ``x Const``) in ``split_valid``, ``split_addr``, ``split_beats`` and ``id_detail`` of the write manager and in the skid buffer. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The RTL was left as it is, because the same form stands in the skid buffer of every unit.
+- ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, in 8 s on its 1,179 output bits. Its reference holds unknown constants of the same form in the request split registers and in the error code and detail of each of the 16 IDs.
+- ``EQ_UNIT=kt_precoder_flat``, with the same reset, in 208 s on its 540 output bits and the 5,892 pins of its 166 RAM macros. Its reference reads an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM. Every read sets the row register to 0, so only its power-up value can select the missing row.
 
-The routed netlists of the other units have not been checked.
+The packer, the scheduler and the ingress are proved only where their RTL is defined. With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer passes in 53 s (668 output bits, 7,872 macro pins) and the routed scheduler in 94 s (3,613 output bits, 28,268 macro pins). With the full claim the packer's proof ended without an answer after 2,981 s of a 3,600 s budget, with no relation found between its registers, and the scheduler's after its budget of 1,200 s. Neither is signed off.
+
+- The packer's reference reads an unknown value past the ninth row of each of its eight gather banks, which hold 1,152 words on nine macros of 128 words, and past the single row of the RAMs of its two line queues. The line queues take the read data only in the cycle after a read, so that value is never loaded. The gather banks are never read past their end for 1 to 16 layers, because a group holds at most 1,152 words per bank. With 0 or 17 to 31 layers in a context, which the descriptor check refuses but the packer's own ports allow, the drain's 4-bit layer index never reaches the last layer, the run loop of the group does not end, and the word address runs past the end of the bank, so the unknown value reaches the write data. This follows from reading the RTL and has not been simulated. It has not been shown to be what keeps the full proof open.
+- The scheduler's reference reads unknown values past the 15 rows of its window banks, past the end of the reader list of the window read ports and past the single row of the step rows FIFO. They have not been followed further.
+- The layout wrapper of the ingress (``syn/kt_ingress_flat.sv``) left ``upper`` of its tile link undriven, so its layout and its proof with unknown values as don't care (passed in 154 s) did not cover the second half of a two-bank tile, and synthesis may have removed that logic. The wrapper now drives it from a port of its own, and the layout of the ingress in the table above predates that port.
+
+The routed netlists of the Cholesky core, the Gram array, the IDFT, the transform pass and the small-matrix engine have not been checked.
 
 ``make netlist`` synthesizes the default build with the Gram array at 64 lanes, the smallest that it accepts, with every module kept with its own ports: 4,833,789 cells, 810,948 registers and 1.03 mm^2, in 16.8 minutes and 5.2 GB. ``make netlist-xstart`` starts that netlist from unknown state, and every control output is known through reset and the 80 cycles checked (49 s, 7.4 GB). ``make netlist-test`` runs ``top_smoke`` on it, bit-exact at the ports in 1,169 cycles as on the RTL (149 s, 8.4 GB, about 12 cycles per second). Their limits:
 
@@ -271,6 +278,7 @@ The routed netlists of the other units have not been checked.
 Weaknesses
 ----------
 
+- ``.ci/run`` has been run on 8 cores only. It needs about 11,700 s of CPU (11,676 s in its last clean-clone run, each step's figure on its line in ``build/ci``), so on a 2-core machine it would take about 100 minutes by that figure, under the 120 minutes that CI allows with little margin, and a 2-core run has not been tried. Further cuts that were found and not made: the testbench's large checking tasks are inlined into every test process (52 MB of C++ compiled in two Verilator builds), the four-state simulator compiles the top-level testbench again for every top-level test (about 10 s of CPU each), and the top_min coverage build compiles at -O0 for three short runs (about 365 s of CPU). In CI the Verilator smoke test runs on the coverage build of the top-level testbench, so a broken coverage build fails both steps.
 - Approximate mode at 64 antennas and 8 layers stays near -20 dB with K = 1, because ||R||_F^2 of both initializers is near one on independent channels there, and several subcarriers are promoted (``approximate_report`` in ``top_accuracy_modes``).
 - The error bound of a passing step is tight where b dominates. Over 600 random steps of ``model_selftest`` the worst equalized vector reaches 0.999 of the bound, and 0.973 on the design in ``top_bound`` (steps at one or two layers, where the residual meets b), so a design that rounds one step differently can exceed it.
 - The quantization term of the step's error bound is computed per subcarrier and symbol by the bit-true model from the step's own roundings, because the rounding of the iterates grows with the condition number of A' and no fixed term bounds it. A fixed term of 2^-11 U ||x|| + 2^-12 sqrt(U) in its place is exceeded at 40 dB between layers (1.037 of it in ``make test-top_bound``). The bound monitor therefore checks the design against the specification's roundings of the same step, and a design that rounds a step differently fails the bit-exact comparison first.
@@ -353,6 +361,7 @@ Weaknesses
 - The window's two banks serve the feed, the Cholesky request reader and the step reader, at most one reader per bank and cycle, so two readers whose next words share a parity wait for each other. In adaptive mode at S = 12 that is about 24 words per subcarrier at 8 layers and 60 at 16, against 33 and 82 cycles. Full promotion needs 34 and 94 words.
 - The entry information beside the store (exponents, flags, step error, layer and channel exponents) is kept in flops for 32 entries, about 5 kbit.
 - The engines of ``make test-sched`` return fixed functions of each request. The step arithmetic, promotion and equalization behind the scheduler are checked bit for bit in ``make test-sched_sme``, at 64 antennas and 8 and 16 layers only.
+- The packer relies on the descriptor check for a layer count of 1 to 16. With 0 or 17 to 31 layers in a context its drain would repeat the runs of one group without end and read past its gather banks. No descriptor with such a count reaches the packer in ``kt_mud``, and no test drives the packer alone with one.
 - The packer trusts the transform pass to send its beats in the order of the beat format. ``kt_pack_pass`` ends a layer's last line on the beat of symbol 11 that holds the last time point, and only the checker's ``a_pass_order`` catches a broken sequence.
 - The transform-pass LLRs and the precoder lines use ``kt_pack_lines`` queues of eight and 16 525-bit lines, which ``kt_fifo`` places in two-port RAMs. The synthesis figures below were taken with a precoder queue of eight lines.
 - ``kt_pack_lines`` drops a line of an aborted job only when no taken burst still owes data, which is right only while its consumer takes the bursts of the oldest job alone. A consumer that took a later job's burst while an aborted job's unclosed lines sat ahead of it would send those lines as that burst's data. ``kt_pack`` keeps the rule, and ``kt_pack_lines_chk`` asserts that every data beat belongs to the oldest burst taken.
