@@ -12,14 +12,12 @@ COV_VERILATOR_FLAGS := $(VERILATOR_FLAGS) --coverage-line --coverage-user
 # self-tests, case runs, conjugate check and header check are plain C++ or Python, every run of
 # bfm_checker_faults is meant to stop on an assertion, and top_smoke_fourstate, top_xstart and
 # chol_fourstate run in the four-state simulator.
-COV_NO_DATA := model_selftest model_idft_saturation model_idft_gathered model_cases float_model regs_header \
-               bfm_checker_faults top_smoke_fourstate top_xstart chol_fourstate model_precoder_conjugate
-
-# Tests whose commands do not depend on SIM: the model's own tests, the header check and the runs
-# that call the four-state simulator whatever SIM says. They write no coverage data, and make test
-# runs the same commands, so CI sets COV_SKIP_SIM_FREE=1 to run them once, in make test.
+#
+# Of these, all but bfm_checker_faults run commands that do not depend on SIM, and make test runs
+# the same commands, so CI sets COV_SKIP_SIM_FREE=1 to run them once, in make test.
 COV_SIM_FREE := model_selftest model_idft_saturation model_idft_gathered model_cases float_model regs_header \
                 top_smoke_fourstate top_xstart chol_fourstate model_precoder_conjugate
+COV_NO_DATA  := $(COV_SIM_FREE) bfm_checker_faults
 
 # Runs start in the order of COV_RUNS, so the longest ones are put first: the top-level tests in
 # the order of TEST_FIRST, and the unit tests with the longest builds in the order below.
