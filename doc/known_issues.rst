@@ -164,7 +164,7 @@ Layout of the units
 
 Each unit is synthesized alone and laid out by the stock flow with ``syn/config.mk`` and ``syn/constraints.sdc`` at 3,125 ps, and timed after routing on the extracted wires at the slow (WC) and fast (BC) ASAP7 corners. Every unit is run by ``make pnr PNR_UNITS=<unit>``, with the Gram array at 64 lanes and the Cholesky core with three contexts (``PNR_PARAMS_<unit>`` in the Makefile). The cell count leaves out taps and fill. A routed unit has every signal net with a wire, and the router's rule and antenna counts are zero.
 
-The rows of the demapper lane, the registers and job queue, the scheduler, the Cholesky core, the IDFT, the write manager and the transform pass come from the RTL of this release. The small-matrix engine was laid out on RTL from before the shared array and the banked step storage, and its row is kept for reference. The Cholesky core took 18.6 minutes and 5.3 GB with ``JOBS=4``, and the IDFT 22.1 minutes and 5.8 GB, with the column placement of ``syn/macro_columns.tcl`` on a die of 540 x 540 um. The Gram array was laid out on the RTL with its changes, alone on a machine that ran only ``.ci/run`` beside it, with ``JOBS=2``, in about 30 minutes. The machine had a load average of 40 to 60 while the scheduler and the control were laid out.
+The rows of the demapper lane, the registers and job queue, the scheduler, the Cholesky core, the IDFT, both DMA managers, the packer, the precoder, the ingress and the transform pass come from the RTL of this release. The ingress was laid out again with ``JOBS=8`` on an otherwise idle machine in about 10 minutes, after its wrapper was given the tile link's ``upper`` input. The small-matrix engine was laid out on RTL from before the shared array and the banked step storage, and its row is kept for reference. The Cholesky core took 18.6 minutes and 5.3 GB with ``JOBS=4``, and the IDFT 22.1 minutes and 5.8 GB, with the column placement of ``syn/macro_columns.tcl`` on a die of 540 x 540 um. The Gram array was laid out on the RTL with its changes, alone on a machine that ran only ``.ci/run`` beside it, with ``JOBS=2``, in about 30 minutes. The machine had a load average of 40 to 60 while the scheduler and the control were laid out.
 
 .. list-table::
    :header-rows: 1
@@ -225,10 +225,10 @@ The rows of the demapper lane, the registers and job queue, the scheduler, the C
      - +665.2 / +1,601.1 ps, TNS 0 / 0
      - +25.9 / +9.1 ps, TNS 0 / 0
    * - ``kt_ingress_flat``
-     - 289,531 (36)
-     - 300,429 nets, 0 open, 0 rule errors
-     - +918.4 / +1,438.4 ps, TNS 0 / 0
-     - +47.5 / +6.5 ps, TNS 0 / 0
+     - 290,101 (36)
+     - 301,002 nets, 0 open, 0 rule errors
+     - +1,387.8 / +1,627.8 ps, TNS 0 / 0
+     - +32.2 / +13.8 ps, TNS 0 / 0
    * - ``kt_idft_flat``
      - 336,025 (260)
      - 396,244 nets, 0 open, 0 rule errors
