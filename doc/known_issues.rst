@@ -37,7 +37,7 @@ Targets not met or not measured
 - A 270-RB adaptive job at 64 antennas and 8 layers takes 176,037 cycles with one DFT-s-OFDM layer and 214,010 with two (``make perf``, design figures), against 119,949 per CP-OFDM slot of 273 RBs. The second layer adds 37,973 cycles, about one point per cycle, but the first adds about 56,600. The rest is close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles), which is a reading of the figures and has not been measured.
 - Adaptive mode with every step promoted is to run no slower than exact mode. On the full carrier it takes 122,235 cycles alone against 121,680 (0.46% more) and 120,166 cycles per slot for two slots back to back against 119,613 (0.46% more), so ``make perf`` fails on both comparisons, and a 24-RB job takes 3.9% longer (``top_promotion_rate``, listed above). The other lines of ``make perf`` pass.
 - The ``make perf`` figures are from seed 1, on the RTL with the banked storage of the step engine. Each job's inputs are drawn when the job is built, after the earlier jobs have run, so a change of timing gives later jobs other channels, and the jobs of target 1 now promote 317 and 309 steps where they promoted 0 and 290 before. The exact jobs take the same cycles as before, and the 16-layer adaptive job, on the same inputs, 796 fewer. At seeds 2 and 3 full promotion is 1.18% slower and 0.09% faster than exact mode alone, and 0.14% and 0.37% slower in two slots, so the full-promotion comparison of ``make perf`` varies with the seed by more than the margin it tests.
-- The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 32 ps to spare (``make synth``), but four units miss the clock on the unbuffered netlist, by up to 77.9 ps in the precoder. The full design has not been laid out. The section below gives the figures per unit.
+- The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 102 ps to spare (``make synth``), but four units miss the clock on the unbuffered netlist, by up to 12,270 ps in the IDFT behind an inverter that drives 327 loads unbuffered. The full design has not been laid out. The section below gives the figures per unit.
 - No IDFT netlist is shown equivalent to its RTL. Split by unit on netlists synthesized alone, the output unit (``kt_idft_out``) is proved, and stages 0 and 3 ended undecided after 3,600 s and 2,700 s of wall time on a loaded machine, with a finding of a read past the end of a 42-entry table (``kt_idft_stage.sv``). Stages 1 and 2 were not run. The routed packer, scheduler and ingress are proved equal to their RTL only where the RTL is defined, and their full proofs ended without an answer after 2,981 s, 1,200 s and 1,500 s (section "Layout of the units").
 - Unit layouts (``make pnr``) are not complete. Every unit but the small-matrix engine, twelve in all, routes on the RTL of this release with no rule error and no negative setup or hold slack at either corner. The small-matrix engine is placed but misses hold after its clock tree and has no routed layout (section "Layout of the units"). Five routed netlists are proved equal to their RTL on the current RTL (the demapper lane, the registers with the job queue, the write and read managers, and the precoder), and the packer, the scheduler and the ingress only where their RTL is defined. The synthesized netlist of the top with the Gram array at 64 lanes passes the X-start check and ``top_smoke`` (``make netlist-xstart``, ``make netlist-test``). It is synthesized with every module kept, because the flat synthesis ran out of memory at 13.3 GB. The section "Layout of the units" below gives the figures.
 
@@ -87,7 +87,7 @@ Rows ``m17`` and ``m22`` have left the table, because the Cholesky MAC lines tha
 Setup slack of the synthesized netlist
 --------------------------------------
 
-``make synth`` on the full-size default build, with every unit including the IDFT, the transform pass, the precoder export and its taps, gives 5.13 million cells (847,355 registers) and 1.04 mm^2 of cell and macro area. By the synthesis estimate, which counts wires, the clock tree and the buffers that layout adds, it meets 3,125 ps at the slow corner with 32 ps to spare. The run took 13 minutes and 18.6 GB of memory on this machine. Timed on the netlist itself with ideal clocks and unbuffered nets, four units miss the clock (total -473.9 ps), and every other unit and the ports meet it:
+``make synth`` on the full-size default build, with every unit including the IDFT, the transform pass, the precoder export and its taps, and the small-matrix engine with equalization and steps on one array, gives 4,848,727 cells (833,627 registers) and 1.05 mm^2 of cell and macro area. By the synthesis estimate, which counts wires, the clock tree and the buffers that layout adds, it meets 3,125 ps at the slow corner with 102 ps to spare. The run took 14.8 minutes and 17.6 GB of memory on this machine, on the RTL of this release. Timed on the netlist itself with ideal clocks and unbuffered nets, four units miss the clock, and every other unit and the ports meet it:
 
 .. list-table::
    :header-rows: 1
@@ -95,26 +95,26 @@ Setup slack of the synthesized netlist
    * - Unit
      - Netlist slack
      - Worst path and cause
-   * - ``g_precoder``
-     - -77.9 ps
-     - A product of the precoder's MAC lanes. The register of a row entry of X drives 20 loads, and one inverter of the smallest size drives 30 of them, ahead of a multiplier whose final adder is a ripple chain.
-   * - ``u_demap``
-     - -46.6 ps
-     - A partial product of a lane.
    * - ``g_idft``
-     - -32.2 ps
-     - A product of the IDFT's output normalization (``u_out``).
-   * - ``u_chol``
-     - -2.7 ps
-     - Not in the ten worst paths that the report lists.
-   * - ``u_sme``, ``u_sme_step``, ``u_gram``, ``u_bp_sched``, ``u_pack``
-     - +63.5, +80.7, +189.0, +210.4 and +237.9 ps
+     - -12,270.1 ps
+     - From the transform's token register (``u_idft.token[67]``) into the shift select of the first stage's banks. One inverter of the smallest size drives 327 loads (1,713 fF) unbuffered, and its output takes 11 ns to switch. Synthesis reports seven such nets and leaves their buffers to layout.
+   * - ``u_bp_sched``
+     - -2,220.0 ps
+     - Not in the ten worst paths of the report, which all lie in the IDFT. Synthesized alone, the scheduler misses by 2,180.3 ps because one window write address drives the address pins of all 150 window macros unbuffered.
+   * - ``g_precoder``
+     - -387.0 ps
+     - Not in the ten worst paths of the report.
+   * - ``u_sme``
+     - -89.3 ps
+     - Not in the ten worst paths of the report. Synthesized alone, the engine misses by 149.4 ps in the first product of the gain (below).
+   * - ``u_chol``, ``u_demap``, ``u_gram``, ``u_pack``
+     - +33.8, +67.6, +142.2 and +221.0 ps
      -
    * - DMA, ingress, registers, job queue, tile fetch, ports
-     - +719.7 ps or more
+     - +700.1 ps or more
      -
 
-The four misses are set by fan-out on unbuffered nets and by ripple chains that the estimate accepts, which layout buffers and resizes. The unit layouts below, most of them made before the last timing changes, meet the clock at the slow corner with 171.9 ps or more on every routed unit, among them the precoder (+665.2 ps), the IDFT (+693.4 ps) and the demapper lane (+738.4 ps). The full design has not been laid out. Before these changes, and before the IDFT, the transform pass and the precoder export joined ``kt_mud.f``, the same target gave 4.48 million cells, 3 ps of estimate margin, and misses of -393.5 ps in ``u_chol``, -164.9 ps in ``u_sme``, -128.7 ps in ``u_sme_step``, -104.6 ps in ``u_gram``, -99.0 ps in ``u_bp_sched`` and -51.7 ps in ``u_demap``.
+The misses are set by fan-out on unbuffered nets and by ripple chains that the estimate accepts, which layout buffers and resizes. The unit layouts below meet the clock at the slow corner with 171.9 ps or more on every routed unit, among them the IDFT (+334.2 ps), the scheduler (+938.8 ps) and the precoder (+665.2 ps). The full design has not been laid out. The previous full-size run, with the step engine beside the equalization engine and the 21-bit IDFT, gave 5.13 million cells, 32 ps of estimate margin and netlist misses of -77.9 ps in the precoder, -46.6 ps in the demapper, -32.2 ps in the IDFT and -2.7 ps in the Cholesky engine. The ten worst paths of this run were listed by ``make synth`` itself, and ``make synth-paths`` was not run on the full netlist.
 
 Each unit below was also synthesized alone, with the command in its row. Such a run has its own synthesis estimate, and the netlist figure is the worst slack of the unit timed with ideal clocks and unbuffered nets.
 
