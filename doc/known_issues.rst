@@ -244,14 +244,14 @@ The units that are not finished:
 
 - The scheduler's routing errors came from the 128 x 64 register file, whose M4 power pins begin 24 nm from its edge pins, where wide M4 needs 72 nm. A layout of the window banks alone kept 6,610 rule errors on 128 x 64 macros and routed clean on 64 x 64 ones. The RAM wrapper no longer offers that macro, so the scheduler holds 186 macros of 64 x 64 and 14 of 32 x 46 in a core at 30% utilization (``syn/kt_bp_sched_flat.mk``), about 73,600 um^2 of macros with halos against 45,500 before, because the platform has no larger two-port macro. In the full design the precoder's channel tap FIFO takes 68 macros of 64 x 64 instead of 34 of 128 x 64. The routed scheduler holds 45,043 hold buffers, which have not been looked into. Synthesized alone its netlist misses the clock by 2,180.3 ps before layout, because one window write address drives the address pins of all 150 window macros unbuffered, and the layout buffers it and meets setup.
 - The small-matrix engine (``kt_sme_flat``, equalization and steps on the shared array with banked step storage) synthesizes to 1,043,484 cells, 194,994 registers, 55 macros of 32 x 46 and 154,113 um^2 (``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``). The synthesis estimate meets 3,125 ps with 19 ps to spare, and the netlist misses it by 149.4 ps (TNS -1,356.7 ps) on 34 endpoints, all in the first product and shift of the gain (``u_gain.raw_term1``), which has 115.1 ps of netlist slack when the gain is synthesized alone. The step sequencer's group plan (+76.8 ps) and the initializer's squares (+50.0 ps) meet the clock in the same run. Their earlier misses, -343.4 ps and -128.0 ps, came from the plan's chain from lane to lane, now planned from the group's start, and from the row rotation, conjugates and masks ahead of the squares, now read as stored and taken from registers. The synthesis trades spare time on every path for area down to its estimate margin, so each fix moved the worst netlist path to another adder rather than leaving margin.
-- The small-matrix engine has no routed layout. It is laid out flat on a die of 600 x 600 um, with its 55 register files in the two edge columns of ``syn/macro_columns.tcl`` (``make pnr PNR_UNITS=kt_sme_flat``, ``syn/kt_sme_flat.mk``), on the RTL with the group plan from the group's start and before the initializer's mask registers (1,036,630 cells). Placement took about 16 minutes and 8.9 GB. The clock tree of 195,066 sinks reaches them between 507 and 963 ps at WC, and about 20,000 registers fed straight from input ports then miss hold by up to 588 ps, because ``syn/port_budget.tcl`` moves the input budgets by the earliest clock arrival over both corners, 304 ps at BC. The hold repair after the clock tree inserted 110,367 buffers and ended at -483.1 ps (TNS -756,439 ps). Setup was met until then (+156.1 ps at WC), and the cells moved for the hold buffers brought it to -16.1 ps. In a run continued from that database with the repair after global routing skipped, which is not a ``make pnr`` result, global routing left 2,697 overflowing gcells, setup at +7.0 ps and hold at -235.6 ps on 10,534 endpoints, among them one path between registers, from a Y RAM macro into a lane operand register (-155.0 ps at WC, from skew between their clock branches). Its detailed routing was stopped at 13.3 GB when the machine ran out of memory beside another layout. Per-corner input budgets, a skew limit on the clock tree and a layout in parts have not been tried.
+- The small-matrix engine is routed with every net wired and no rule or antenna error, but misses hold at BC by 4.2 ps (TNS -11.7 ps) on about six endpoints on the extracted wires (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``, 1,178,117 cells, 55 macros of 32 x 46 and 1,247,286 nets on a die of 600 x 600 um). The worst path runs from the input port ``mat_data[132]`` into the write data of a Y RAM macro, and the others from X RAM entries into their read registers and from a FIFO write pointer into its macro. Setup is met with +309.4 ps at WC and +1,119.6 ps at BC, and hold with +38.1 ps at WC. The hold repair after global routing ended at +14.2 ps on the wires of global routing, and no hold repair runs on the extracted wires. The clock tree is built with ``-max_skew 40`` (``syn/kt_sme_flat.mk``) and reaches its 195,099 sinks between 608 and 644 ps at WC and between 373 and 418 ps at BC on the placement, against 507 to 963 ps at WC for the tree built without a limit. The run took 82 minutes with ``JOBS=4`` and 15.8 GB at its peak, in detailed routing. A hold margin for the repairs, as the packer has, has not been tried.
 - The transform pass holds 260 RAM macros of 128 x 64 and 23 register files of 32 x 46, each with its signal pins along one edge. The macro placer packed them about 2 um apart over the whole die, 220 of the 230 pairs of neighbouring macros had a pin edge facing that gap, and global routing stopped on congestion (22,940 overflowing edges). A global route of that placement alone left every overflowing gcell within 3 um of a macro, most of them on M6 and M7. ``syn/macro_columns.tcl`` now places the macros in columns whose pin edges face channels of standard cells (13 columns of 23 and 7 channels of 42.3 um on the same 540 x 540 um die), and the unit routes in 28.5 minutes and 6.1 GB. Its layout holds 29,792 hold buffers, which have not been looked into, and its hold slack at the slow corner is 1.9 ps. Its worst setup path at WC runs from the fence tag of the pass into the read slot's filled flags through about 40 hold buffers.
 
 The IDFT's ``make pnr`` run stopped at fill insertion when the disk was full, and the flow was then run again in full on the netlist of that run's synthesis, with the same settings. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
 
 The packer misses hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a margin, from a line buffer macro's read data through one cell into a FIFO register whose clock arrives about 240 ps later (``make pnr PNR_UNITS=kt_pack_flat`` with the margin removed, 87,855 cells, setup +234.4 / +1,414.5 ps). ``syn/kt_pack_flat.mk`` therefore sets a hold margin of 20 ps for the repair, with that reason, and the table gives the layout with that margin. The other units were laid out without it.
 
-We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners, so the input hold check and the output setup check are pessimistic. The input setup check is optimistic by the spread of the insertion delay between the corners and across the unit's registers.
+We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners, so the input hold check and the output setup check are pessimistic. The input setup check is optimistic by the spread of the insertion delay between the corners and across the unit's registers. The small-matrix engine counts its budgets from the arrival at its earliest register clock pin in each corner instead (``PORT_BUDGET_PER_CORNER=1`` in ``syn/kt_sme_flat.mk``), because its tree is about 235 ps slower at WC than at BC and every input would miss hold at WC by that much.
 
 The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST`` set to the routed ``6_final.v``, proves five routed units equal to their RTL. The read manager and the precoder were laid out again on the RTL of this release for the proof, and their layouts match the rows above figure for figure, as do those of the packer and the scheduler.
 
