@@ -6,7 +6,11 @@ module kt_dma_wr_chk
     input logic rst_n,
 
     input logic issue,  // a burst enters the write data order queue
+    input logic [KtAxiIdW-1:0] issue_id,
     input logic w_order_ready,
+    input logic [(1<<KtAxiIdW)-1:0] id_event,  // failures not yet taken
+    input logic event_take,
+    input logic [KtAxiIdW-1:0] event_id,
 
     input logic                          req_valid,
     input logic                          req_ready,
@@ -196,6 +200,59 @@ module kt_dma_wr_chk
 
   // verilator lint_on BLKSEQ
 
+  // SHADOW EVENT ORDER
+  // Failure time is the cycle an event appears in the table, and issue order breaks ties.
+  longint unsigned cycle_count;
+  longint unsigned issue_count;
+  longint unsigned issue_seq[Ids];
+  longint unsigned raised_at[Ids];
+  longint unsigned raise_now[Ids];
+  logic [Ids-1:0] event_before;
+  int first_event;
+  logic taken_over_older;  // an earlier-issued burst's event still waits
+  logic tie_over_id;  // a same-cycle failure with a lower ID still waits
+
+  always_comb begin
+    first_event = -1;
+    for (int i = 0; i < Ids; i++) begin
+      raise_now[i] = (id_event[i] && !event_before[i]) ? cycle_count : raised_at[i];
+    end
+    for (int i = 0; i < Ids; i++) begin
+      if (id_event[i] && (first_event < 0 || raise_now[i] < raise_now[first_event] ||
+                          (raise_now[i] == raise_now[first_event] &&
+                           issue_seq[i] < issue_seq[first_event]))) begin
+        first_event = i;
+      end
+    end
+    taken_over_older = 1'b0;
+    tie_over_id = 1'b0;
+    for (int i = 0; i < Ids; i++) begin
+      if (event_take && id_event[i] && i != int'(event_id)) begin
+        if (issue_seq[i] < issue_seq[event_id]) taken_over_older = 1'b1;
+        if (raise_now[i] == raise_now[event_id] && i < int'(event_id)) tie_over_id = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle_count  <= 0;
+      issue_count  <= 0;
+      event_before <= '0;
+    end else begin
+      cycle_count  <= cycle_count + 1;
+      event_before <= id_event;
+      if (issue) begin
+        issue_seq[issue_id] <= issue_count;
+        issue_count <= issue_count + 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < Ids; i++) raised_at[i] <= raise_now[i];
+  end
+
   default clocking @(posedge clk);
   endclocking
 
@@ -264,6 +321,12 @@ module kt_dma_wr_chk
       {err_tag, err_code, err_detail, err_addr, err_fatal}
   ));
 
+  a_event_order :
+  assert property (event_take |-> int'(event_id) == first_event)
+  else
+    $error("event of ID %0d taken while ID %0d failed first", $sampled(event_id),
+           $sampled(first_event));
+
   a_err_code :
   assert property (err_valid |-> err_code == KT_CODE_WRITE_ERROR && err_detail >= 1 &&
                    err_detail <= 3);
@@ -287,6 +350,12 @@ module kt_dma_wr_chk
 
   c_decerr_response :
   cover property (b_taken && bresp == 2'b11);
+
+  c_event_over_older :
+  cover property (taken_over_older);
+
+  c_event_tie_over_id :
+  cover property (tie_over_id);
 
   c_fatal_event :
   cover property (err_valid && err_ready && err_fatal);

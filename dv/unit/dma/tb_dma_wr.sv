@@ -278,6 +278,173 @@ module tb_dma_wr;
     end
   end
 
+  // BURST FAILURE TIMES
+  // Each burst's wait is counted here from the AXI ports as doc/interface.rst defines it, so the
+  // first failed burst of every tag is known without looking into the write manager. An error
+  // response counts one cycle after its handshake, where the response enters the manager.
+  typedef struct {
+    addr_t       addr;
+    int          beats;
+    int          tag;
+    kt_wr_kind_e kind;
+  } split_t;
+
+  typedef struct {
+    longint unsigned seq;
+    int              phase;
+    addr_t           addr;
+    int              tag;
+    kt_wr_kind_e     kind;
+    logic [3:0]      id;
+    bit              aw_done;
+    bit              w_done;
+    bit              responded;
+    longint unsigned resp_cycle;
+    logic [1:0]      resp;
+    int              wait_cycles;
+    bit              failed;
+    longint unsigned fail_cycle;
+    int              detail;
+  } burst_rec_t;
+
+  split_t split_q[$];
+  burst_rec_t bursts[$];
+  longint unsigned burst_seq = 0;
+  int phase_no = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      split_q.delete();
+      bursts.delete();
+    end else begin
+      automatic longint unsigned now = u_clkrst.cycle;
+      automatic int aw_at = -1;
+      automatic int w_at = -1;
+      foreach (bursts[i]) begin
+        if (aw_at < 0 && !bursts[i].aw_done) aw_at = i;
+        if (w_at < 0 && !bursts[i].w_done) w_at = i;
+      end
+
+      // new address
+      if (awvalid && aw_at < 0) begin
+        burst_rec_t b;
+        if (split_q.size() == 0) $fatal(1, "[tb] AW %h with no request left to split", awaddr);
+        b = '{seq: burst_seq++, phase: phase_no, addr: split_q[0].addr, tag: split_q[0].tag,
+              kind: split_q[0].kind, id: awid, aw_done: 0, w_done: 0, responded: 0,
+              resp_cycle: 0, resp: 2'b00, wait_cycles: 0, failed: 0, fail_cycle: 0, detail: 0};
+        void'(split_q.pop_front());
+        bursts.push_back(b);
+        aw_at = bursts.size() - 1;
+        if (w_at < 0) w_at = aw_at;
+      end
+
+      // waits and failures
+      foreach (bursts[i]) begin
+        automatic bit aw_taken = (i == aw_at) && awvalid && awready;
+        automatic bit waiting;
+        if (bursts[i].failed) continue;
+        if (bursts[i].responded) begin
+          if (now == bursts[i].resp_cycle + 1 && bursts[i].resp[1]) begin
+            bursts[i].failed = 1;
+            bursts[i].fail_cycle = now;
+            bursts[i].detail = (bursts[i].resp == 2'b11) ? 2 : 1;
+          end
+          continue;
+        end
+        waiting = !aw_taken && (((i == aw_at) && awvalid && !awready) ||
+                                (!bursts[i].w_done && wvalid && !wready) ||
+                                (bursts[i].aw_done && bursts[i].w_done));
+        bursts[i].wait_cycles = waiting ? bursts[i].wait_cycles + 1 : 0;
+        if (bursts[i].wait_cycles == int'(timeout)) begin
+          bursts[i].failed = 1;
+          bursts[i].fail_cycle = now;
+          bursts[i].detail = 3;
+        end
+      end
+
+      // handshakes
+      if (aw_at >= 0 && awvalid && awready) bursts[aw_at].aw_done = 1;
+      if (w_at >= 0 && wvalid && wready && wlast) bursts[w_at].w_done = 1;
+      if (bvalid && bready) begin
+        automatic int found = -1;
+        foreach (bursts[i])
+        if (found < 0 && bursts[i].aw_done && !bursts[i].responded && bursts[i].id == bid)
+          found = i;
+        if (found >= 0) begin
+          bursts[found].responded = 1;
+          bursts[found].resp_cycle = now;
+          bursts[found].resp = bresp;
+        end
+      end
+
+      if (wr_link.req_valid && wr_link.req_ready) begin
+        automatic addr_t addr = wr_link.req_addr;
+        automatic int left = int'(wr_link.req_beats);
+        while (left != 0) begin
+          automatic int room = 64 - int'(addr[11:6]);
+          automatic int beats = (left < room) ? left : room;
+          split_q.push_back('{addr: addr, beats: beats, tag: int'(wr_link.req_tag),
+                              kind: wr_link.req_kind});
+          addr += addr_t'(64 * beats);
+          left -= beats;
+        end
+      end
+    end
+  end
+
+  // The first event of every tag must name the tag's first failed burst, the one that failed
+  // first and of those failing in one cycle the one issued first. Status writes post no event.
+  function automatic void check_first_failed(input string name);
+    int tags[int];
+    foreach (bursts[i])
+    if (bursts[i].phase == phase_no && bursts[i].failed && bursts[i].kind != KT_WR_STATUS)
+      tags[bursts[i].tag] = 1;
+    foreach (tags[t]) begin
+      int first = -1;
+      int worst = 0;
+      int reported = -1;
+      int reported_worst = 0;
+      foreach (bursts[i])
+      if (bursts[i].phase == phase_no && bursts[i].failed && bursts[i].kind != KT_WR_STATUS &&
+          bursts[i].tag == t) begin
+        if (first < 0 || bursts[i].fail_cycle < bursts[first].fail_cycle ||
+            (bursts[i].fail_cycle == bursts[first].fail_cycle && bursts[i].seq < bursts[first].seq))
+          first = i;
+        if (bursts[i].detail > worst) worst = bursts[i].detail;
+      end
+      foreach (events[g])
+      if (!events[g].fatal && int'(events[g].tag) == t) begin
+        if (reported < 0) reported = g;
+        if (int'(events[g].detail) > reported_worst) reported_worst = int'(events[g].detail);
+      end
+      if (reported < 0)
+        $fatal(1, "[tb] %s: tag %0d has failed bursts and no event", name, t);
+      if (events[reported].addr != bursts[first].addr)
+        $fatal(
+            1,
+            "[tb] %s: tag %0d first event names %h, the first failed burst is %h (burst %0d, cycle %0d)",
+            name,
+            t,
+            events[reported].addr,
+            bursts[first].addr,
+            bursts[first].seq,
+            bursts[first].fail_cycle
+        );
+      if (reported_worst != worst)
+        $fatal(1, "[tb] %s: tag %0d largest event detail %0d, largest failure %0d", name, t,
+               reported_worst, worst);
+      $display("[tb] %s: tag %0d first failed burst %h at cycle %0d, largest detail %0d", name, t,
+               bursts[first].addr, bursts[first].fail_cycle, worst);
+    end
+  endfunction
+
+  function automatic burst_rec_t burst_at(input addr_t addr);
+    burst_rec_t missing;
+    foreach (bursts[i]) if (bursts[i].phase == phase_no && bursts[i].addr == addr) return bursts[i];
+    $fatal(1, "[tb] no burst at %h in this phase", addr);
+    return missing;
+  endfunction
+
   // HELPERS
   function automatic bit event_seen(input int tag, input addr_t addr, input int beats);
     foreach (events[i])
@@ -436,6 +603,8 @@ module tb_dma_wr;
   function automatic void new_phase();
     posted.delete();
     w_beats = 0;
+    phase_no++;
+    for (int i = bursts.size() - 1; i >= 0; i--) if (bursts[i].responded) bursts.delete(i);
   endfunction
 
   // SCENARIOS
@@ -542,6 +711,7 @@ module tb_dma_wr;
         ev(1, 2, second + 40'h1400),
         ev(2, 2, single)
       };
+      check_first_failed("write errors");
       check_events("write errors", want);
       u_mem.clear_error_ranges();
       errors.delete();
@@ -566,6 +736,7 @@ module tb_dma_wr;
       $display("[tb] timeout: both requests completed at cycle %0d with the responses still held",
                last_done_cycle);
       want = {ev(2, 3, multi), ev(2, 3, (multi | addr_t'(4095)) + 1)};
+      check_first_failed("response timeout");
       check_events("response timeout", want);
       while (u_mem.bq.size() != 0 || u_mem.awq.size() != 0) @(posedge clk);
       u_mem.set_write_port(10, 10, 10, 10, 1);
@@ -603,8 +774,148 @@ module tb_dma_wr;
       if (events.size() == 0 || events[0].addr != held)
         $fatal(1, "[tb] held W beat: first event names %h, not the held burst %h",
                (events.size() == 0) ? addr_t'(0) : events[0].addr, held);
+      check_first_failed("held W beat");
       check_events("held W beat", want);
       u_mem.clear_withheld();
+      err_ready_pct = 70;
+    end
+
+    // FIRST FAILURE ORDER
+    // The error link is stalled, so the events of tag 0 wait while the bursts of tag 1 fail out
+    // of issue order: the third burst gets DECERR, the second SLVERR one cycle later, and the
+    // first times out long after. Tag 1 must report the third. Tag 2 then holds the first beat
+    // of a burst behind nine long ones, so it and the two bursts behind it expire in one cycle,
+    // and the held one is reported. The IDs run out before the two behind it are issued, so
+    // these take lower IDs freed by the long bursts.
+    new_phase();
+    timeout = 24'd300;
+    u_mem.set_write_port(4, 0, 0, 0, 1);
+    err_ready_pct = 0;
+    want = {};
+    begin
+      automatic addr_t older[3];
+      automatic addr_t late_first;
+      automatic addr_t second;
+      automatic addr_t third;
+      automatic addr_t tie[3];
+      automatic burst_rec_t b[3];
+      automatic longint unsigned start = u_mem.cycle;
+      for (int k = 0; k < 3; k++) begin
+        next_addr = (next_addr | addr_t'(4095)) + 1;
+        older[k] = take(2);
+        add_error(older[k], older[k], 2'b10);
+        post(older[k], 2, 0, KT_WR_LLR);
+        want.push_back(ev(0, 1, older[k]));
+      end
+      next_addr = (next_addr | addr_t'(4095)) + 1;
+      late_first = take(4);
+      next_addr = (next_addr | addr_t'(4095)) + 1;
+      second = take(4);
+      next_addr = (next_addr | addr_t'(4095)) + 1;
+      third = take(4);
+      add_error(late_first, late_first, 2'b10);
+      add_error(second, second, 2'b10);
+      add_error(third, third, 2'b11);
+      u_mem.withhold_write(2, late_first, late_first + 255, 0);
+      u_mem.withhold_write(2, second, second + 255, start + 151);
+      u_mem.withhold_write(2, third, third + 255, start + 150);
+      post(late_first, 4, 1, KT_WR_LLR, 3);
+      post(second, 4, 1, KT_WR_LLR);
+      post(third, 4, 1, KT_WR_LLR);
+      next_addr = (next_addr | addr_t'(4095)) + 1;
+      post(take(4), 4, 1, KT_WR_LLR);
+      want.push_back(ev(1, 3, late_first));
+      want.push_back(ev(1, 1, second));
+      want.push_back(ev(1, 2, third));
+      for (int k = 0; k < 9; k++) begin
+        next_addr = (next_addr | addr_t'(4095)) + 1;
+        post(take(16), 16, 2, KT_WR_SCRATCH);
+      end
+      for (int k = 0; k < 3; k++) begin
+        next_addr = (next_addr | addr_t'(4095)) + 1;
+        tie[k] = take(4);
+        post(tie[k], 4, 2, KT_WR_SCRATCH, 3);
+        want.push_back(ev(2, 3, tie[k]));
+      end
+      u_mem.withhold_write(1, tie[0], tie[0] + 63, 0);
+      while (u_mem.write_hold_age(1) < 2 * 300) @(posedge clk);
+
+      b[0] = burst_at(late_first);
+      b[1] = burst_at(second);
+      b[2] = burst_at(third);
+      if (!(b[0].failed && b[1].failed && b[2].failed && b[2].fail_cycle < b[1].fail_cycle &&
+            b[1].fail_cycle < b[0].fail_cycle))
+        $fatal(1, "[tb] first failure order: tag 1 did not fail third, second, first");
+      $display("[tb] first failure order: tag 1 bursts %h %h %h failed at cycles %0d %0d %0d",
+               late_first, second, third, b[0].fail_cycle, b[1].fail_cycle, b[2].fail_cycle);
+      for (int k = 0; k < 3; k++) b[k] = burst_at(tie[k]);
+      if (!(b[0].failed && b[0].fail_cycle == b[1].fail_cycle &&
+            b[0].fail_cycle == b[2].fail_cycle && b[1].id < b[0].id && b[2].id < b[0].id))
+        $fatal(1, "[tb] first failure order: the bursts of tag 2 did not expire in one cycle %s",
+               "with lower IDs behind the held one");
+      $display("[tb] first failure order: tag 2 bursts %h %h %h (IDs %0d %0d %0d) failed at cycle %0d",
+               tie[0], tie[1], tie[2], b[0].id, b[1].id, b[2].id, b[0].fail_cycle);
+      if (events.size() != 0)
+        $fatal(1, "[tb] first failure order: an event was taken while the link was stalled");
+
+      err_ready_pct = 100;
+      u_mem.release_writes(1, u_mem.cycle);
+      u_mem.release_writes(2, u_mem.cycle);
+      while (u_mem.bq.size() != 0 || u_mem.awq.size() != 0) @(posedge clk);
+      wait_done("first failure order");
+      check_first_failed("first failure order");
+      check_events("first failure order", want);
+      u_mem.clear_withheld();
+      u_mem.clear_error_ranges();
+      errors.delete();
+      err_ready_pct = 70;
+    end
+
+    // RANDOM FAILURES
+    // Responses are held for random times, so they return out of order, with errors on random
+    // bursts. Four single-burst requests time out, and the error link is mostly stalled. The expected events come from the burst
+    // failure times above.
+    new_phase();
+    timeout = 24'd400;
+    u_mem.set_write_port(100, 10, 10, 30, 1);
+    err_ready_pct = 3;
+    want = {};
+    begin
+      automatic int held = 0;
+      for (int k = 0; k < 80; k++) begin
+        automatic int beats = $urandom_range(40, 1);
+        automatic addr_t addr;
+        automatic kt_wr_kind_e kind = kt_wr_kind_e'($urandom_range(4));
+        if (held < 4 && $urandom_range(99) < 8) begin
+          next_addr = (next_addr | addr_t'(4095)) + 1;
+          addr = take(4);
+          u_mem.withhold_write(2, addr, addr + 255, 0);
+          post(addr, 4, $urandom_range(3), kind, 3);
+          held++;
+          continue;
+        end
+        addr = take(beats);
+        if ($urandom_range(99) < 50) begin
+          automatic addr_t beat = addr + addr_t'(64 * $urandom_range(beats - 1));
+          add_error(beat, beat, ($urandom_range(1) != 0) ? 2'b11 : 2'b10);
+        end
+        if ($urandom_range(1) != 0)
+          u_mem.withhold_write(2, addr, addr + addr_t'(64 * beats - 1),
+                               u_mem.cycle + $urandom_range(150, 1));
+        post(addr, beats, $urandom_range(3), kind);
+        repeat ($urandom_range(12)) @(posedge clk);
+      end
+      wait_done("random failures");
+      u_mem.release_writes(2, u_mem.cycle);
+      while (u_mem.bq.size() != 0 || u_mem.awq.size() != 0) @(posedge clk);
+      foreach (bursts[i])
+      if (bursts[i].phase == phase_no && bursts[i].failed && bursts[i].kind != KT_WR_STATUS)
+        want.push_back(ev(bursts[i].tag, bursts[i].detail, bursts[i].addr));
+      check_first_failed("random failures");
+      check_events("random failures", want);
+      u_mem.clear_withheld();
+      u_mem.clear_error_ranges();
+      errors.delete();
       err_ready_pct = 70;
     end
 
@@ -627,6 +938,7 @@ module tb_dma_wr;
     $display("[tb] fatal event at cycle %0d", events[16].cycle);
     u_mem.set_write_port(4, 0, 0, 0, 1);
     wait_done("all IDs timed out");
+    check_first_failed("all IDs timed out");
     check_events("all IDs timed out", want);
 
     $display("[tb] PASS dma_wr: %.3f W beats/cycle sustained", w_rate);
