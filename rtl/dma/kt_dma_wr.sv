@@ -86,7 +86,8 @@ module kt_dma_wr
   logic [Ids-1:0] id_b_done;
   logic [Ids-1:0] id_late;  // timed out, waiting for the late response
   logic [Ids-1:0] id_event;  // failure not yet reported
-  logic [Ids-1:0] id_older[Ids];  // reserved IDs issued before this one
+  logic [Ids-1:0] id_raise;  // failures of this cycle
+  logic [Ids-1:0] id_ahead[Ids];  // IDs whose failure is taken before this one's
   logic [Ids-1:0] event_first;
   logic [1:0] id_detail[Ids];
   logic [SlotW-1:0] id_slot[Ids];
@@ -321,6 +322,7 @@ module kt_dma_wr
     assign counting = id_valid[i] && !id_late[i] && !id_b_done[i] && !aw_accept &&
         (aw_wait || (!id_w_done[i] && w_stall) || (id_aw_done[i] && id_w_done[i]));
     assign id_expire[i] = counting && !id_b_hit[i] && (id_timer[i] == TimerLast);
+    assign id_raise[i] = id_expire[i] || (id_b_hit[i] && !id_late[i] && b_error);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -353,7 +355,7 @@ module kt_dma_wr
         if (id_expire[i]) begin
           id_late[i] <= 1'b1;
         end
-        if (id_expire[i] || (id_b_hit[i] && !id_late[i] && b_error)) begin
+        if (id_raise[i]) begin
           id_event[i] <= 1'b1;
         end else if (id_served[i]) begin
           id_event[i] <= 1'b0;
@@ -361,18 +363,24 @@ module kt_dma_wr
       end
     end
 
-    // issue order
+    // failure order
+    // A failing burst moves behind the waiting failures and ahead of every running burst, so
+    // events leave in failure order and bursts failing in one cycle keep their issue order.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        id_older[i] <= '0;
+        id_ahead[i] <= '0;
       end else if (id_alloc[i]) begin
-        id_older[i] <= id_valid;
+        id_ahead[i] <= id_valid;
+      end else if (id_raise[i]) begin
+        id_ahead[i] <= id_ahead[i] & (id_event | id_raise);
+      end else if (!id_event[i]) begin
+        id_ahead[i] <= (id_ahead[i] & ~id_alloc) | id_raise;
       end else begin
-        id_older[i] <= id_older[i] & ~id_alloc;
+        id_ahead[i] <= id_ahead[i] & ~id_alloc;
       end
     end
 
-    assign event_first[i] = id_event[i] && !(|(id_older[i] & id_event));
+    assign event_first[i] = id_event[i] && !(|(id_ahead[i] & id_event));
 
     always_ff @(posedge clk) begin
       if (id_alloc[i]) begin
@@ -415,8 +423,8 @@ module kt_dma_wr
   // FAILURE SERVICE
   // A failed burst ends for its request only once its event is accepted, so the job queue
   // records the error before the request completes. Status writes post no event, because
-  // the packer reports them. Events are taken oldest burst first, because the job keeps the
-  // address of its first event and bursts behind a held W beat expire with it.
+  // the packer reports them. Events are taken in failure order, and in issue order within a
+  // cycle, because the job keeps the address of its first event.
   assign event_id = lowest(event_first);
 
   assign service_done = service_valid && (!service_post || err.ready);
