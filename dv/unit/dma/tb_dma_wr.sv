@@ -873,8 +873,9 @@ module tb_dma_wr;
 
     // RANDOM FAILURES
     // Responses are held for random times, so they return out of order, with errors on random
-    // bursts. Four single-burst requests time out, and the error link is mostly stalled. The expected events come from the burst
-    // failure times above.
+    // bursts. Up to four single-burst requests have their responses held until they time out,
+    // and the error link is mostly stalled. The expected events come from the burst failure times
+    // above.
     new_phase();
     timeout = 24'd400;
     u_mem.set_write_port(100, 10, 10, 30, 1);
