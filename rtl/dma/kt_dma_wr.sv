@@ -178,24 +178,25 @@ module kt_dma_wr
   assign burst_beats = last_burst ? split_beats : KtBeatsW'(page_left);
   assign issue = split_valid && !awvalid && id_available;
 
+  // Each register takes one enable and a two-way data select, so that synthesis leaves no
+  // unknown default input behind the hold multiplexer. A request is accepted only while no split
+  // is in progress, so accept and issue never coincide.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       split_valid <= 1'b0;
-    end else if (accept) begin
-      split_valid <= 1'b1;
-    end else if (issue && last_burst) begin
-      split_valid <= 1'b0;
+    end else if (accept || (issue && last_burst)) begin
+      split_valid <= accept;
     end
   end
 
   always_ff @(posedge clk) begin
+    if (accept || issue) begin
+      split_addr  <= accept ? req.req_addr :
+          {split_addr[KtAddrW-1:PageShift] + 1'b1, PageShift'(0)};
+      split_beats <= accept ? req.req_beats : split_beats - burst_beats;
+    end
     if (accept) begin
-      split_addr  <= req.req_addr;
-      split_beats <= req.req_beats;
-      split_slot  <= free_slot;
-    end else if (issue) begin
-      split_addr  <= {split_addr[KtAddrW-1:PageShift] + 1'b1, PageShift'(0)};
-      split_beats <= split_beats - burst_beats;
+      split_slot <= free_slot;
     end
   end
 
@@ -390,10 +391,9 @@ module kt_dma_wr
     end
 
     always_ff @(posedge clk) begin
-      if (id_expire[i]) begin
-        id_detail[i] <= KtDetailTimeout[1:0];
-      end else if (id_b_hit[i] && !id_late[i] && b_error) begin
-        id_detail[i] <= (b_resp == KT_RESP_DECERR) ? KtDetailDecerr[1:0] : KtDetailSlverr[1:0];
+      if (id_raise[i]) begin
+        id_detail[i] <= id_expire[i] ? KtDetailTimeout[1:0] :
+            (b_resp == KT_RESP_DECERR) ? KtDetailDecerr[1:0] : KtDetailSlverr[1:0];
       end
     end
 
