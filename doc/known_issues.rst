@@ -195,10 +195,10 @@ The rows of the demapper lane, the registers and job queue, the scheduler, the C
      - +171.9 / +1,341.3 ps, TNS 0 / 0
      - +21.4 / +20.8 ps, TNS 0 / 0
    * - ``kt_dma_wr_flat``
-     - 14,455 (0)
-     - 15,148 nets, 0 open, 0 rule errors
-     - +1,901.6 / +2,175.4 ps, TNS 0 / 0
-     - +31.9 / +33.9 ps, TNS 0 / 0
+     - 14,636 (0)
+     - 15,329 nets, 0 open, 0 rule errors
+     - +1,852.5 / +2,164.9 ps, TNS 0 / 0
+     - +12.3 / +34.2 ps, TNS 0 / 0
    * - ``kt_dfts_pass_flat`` (with its IDFT)
      - 384,024 (283)
      - 448,209 nets, 0 open, 0 rule errors
@@ -257,7 +257,7 @@ The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST
 
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset.
 - ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles, on the RTL of this release. Its reference no longer holds an unknown constant, because the producer index is now written under one enable with a two-way data select.
-- ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, on the RTL of this release. Its reference holds unknown constants (finding ``x Const``) in ``split_valid``, ``split_addr``, ``split_beats`` and ``id_detail`` of the write manager and in the skid buffer. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The RTL was left as it is, because the same form stands in the skid buffer of every unit.
+- ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, in 10 s on its 720 output bits. The write manager was laid out again on the RTL of this release for the proof (the row above). Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the skid buffer, at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
 - ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, in 8 s on its 1,179 output bits. Its reference holds unknown constants of the same form in the request split registers and in the error code and detail of each of the 16 IDs.
 - ``EQ_UNIT=kt_precoder_flat``, with the same reset, in 208 s on its 540 output bits and the 5,892 pins of its 166 RAM macros. Its reference reads an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM. Every read sets the row register to 0, so only its power-up value can select the missing row.
 
@@ -372,5 +372,5 @@ Weaknesses
 - The fault map of a job with DFT-s-OFDM layers is written during retirement, before the transform pass ends, and only its status record waits for the pass.
 - Verilator compiles every process of the top-level testbench into one C++ coroutine, with the tasks and functions that it calls inlined. While one process ran every test, that coroutine had 361,000 lines and filled a 30 MB file, which took most of the 37 minutes of the build (``make perf``). The core and job-path tests now run in a process each, and the DFT-s-OFDM and precoder tests in one process per group, so the largest coroutine (``top_irq_race``) has about 70,000 lines. A test added to one of the two groups still grows the coroutine of its group.
 - With the test processes split, most of the build of the top-level testbench is the design itself. With coverage on and ``JOBS=2`` the build took 15.4 minutes, 23.7 CPU minutes, on this machine while other jobs kept it loaded (``make top-tb SIM=verilator JOBS=2`` with the Verilator flags of ``make coverage``). Without coverage it took 7.5 minutes, 11.7 CPU minutes (``make test-top_smoke SIM=verilator JOBS=2``, which builds the testbench and runs the smoke test). The largest generated file is now 7.9 MB, the coverage set-up of the design, against 30 MB before. The files of the test processes compile without optimization (``dv/tb/kt_tb_opt.mk``), which saves about 5 CPU minutes, while the design's files keep ``-Os`` and take most of the 23.7 CPU minutes. The 32 tests of that build took 684 s in all, against 649 s with the test processes at ``-Os`` in the coverage run, and ``top_random`` alone took 7% more CPU time.
-- The write manager takes pending error events oldest burst first, one per cycle. If events of an older job are still waiting when a job's first bursts fail, and an earlier-issued burst of the same job fails one or more cycles later, that burst is taken first and the job reports it, against the first-failed rule of ``doc/interface.rst``. This needs independent faults on the bursts of two jobs within about 16 cycles, and no test produces it. Exact time order would need a second 16 x 16 order matrix. ``kt_dma_wr_chk`` has no assertion on the event order, which only the phase "held W beat" of ``dma_wr`` checks. ``top_write_timeout`` passes at seeds 1 to 70, among them 46, 50 and 60, where bursts behind a held W beat expired in the same cycle as the held one and the lowest ID was reported before this order was introduced.
+- The write manager orders a job's write errors by the cycle in which each burst failed. A timeout fails its burst in the cycle that its wait reaches ``TIMEOUT``, but an error response fails its burst one cycle after its handshake, once it has passed the manager's response register. A timeout in the cycle after an error response of the same job therefore ties with it and goes first when its burst was issued first, and a timeout in the cycle of the handshake goes first in any case. ``doc/interface.rst`` does not say in which cycle an error response fails its burst. The failure times of ``dma_wr`` and of ``kt_dma_wr_chk`` count the response one cycle after its handshake as well, so neither would flag this case, and no test has been run against the handshake cycle.
 - The transform pass and the small-matrix engine each end their output FIFO with the same discard of an aborted job's head beat (``kt_dfts_pass.sv`` and ``kt_sme.sv``). The two are kept apart, because the engine's copy shares its register block with the engine's occupancy count.
