@@ -317,12 +317,12 @@ Weaknesses
   - Block-floating-point headroom gathered per pass instead of per stage buffer, and checkers rewritten for one shared engine.
 - The IDFT has 178 multiplier groups, 48 in each of the first three stages and 32 in the last, and its largest partial products are 24 x 11 bits (low part of a lane product) and 23 x 12 bits (low part of the twiddle product). A stage has as many butterfly lanes as its largest radix (10, 10, 10 and 6), and a transform whose radix at that stage is smaller leaves the other lanes idle.
 - A 43-bit IDFT bank is tiled with 26 macros of 128 x 64 bits, the least area that the macro set offers, so the IDFT holds 260 RAM macros and a 26-to-1 read select per bank. A 43-bit macro of 2,048 or 4,096 words would take two or one per bank.
-- The IDFT is in ``kt_mud.f`` inside the transform pass, and ``make elab`` passes with it. ``make lint`` also lints it on its own (``lint-idft``). With 23-bit values it has not been synthesized as a whole. Each stage and the output buffer synthesized alone meet 3,125 ps by the synthesis estimate (11 to 296 ps to spare), and their netlists meet it from every register and RAM macro with +58.9 ps or more (``make synth`` and ``make synth-paths`` on each, listed in ``doc/design.rst``). The paths between stages are not timed with 23-bit values. Its layout (``kt_idft_flat``, below) and the equivalence check were made on the RTL before the 23-bit values. The equivalence check of the 21-bit RTL ended inconclusive when its budget ran out after 41 minutes, so no IDFT netlist is shown equivalent.
+- The IDFT is in ``kt_mud.f`` inside the transform pass, and ``make elab`` passes with it. ``make lint`` also lints it on its own (``lint-idft``). Each stage and the output buffer synthesized alone meet 3,125 ps by the synthesis estimate (11 to 296 ps to spare), and their netlists meet it from every register and RAM macro with +58.9 ps or more (``make synth`` and ``make synth-paths`` on each, listed in ``doc/design.rst``). The whole 23-bit unit is timed with the paths between its stages in its layout (``kt_idft_flat``, below), which meets both corners, and in the full-size ``make synth``, where its unbuffered netlist misses by 12,270 ps behind one inverter with 327 loads (section "Setup slack of the synthesized netlist"). The equivalence check was made on the 21-bit RTL and ended inconclusive when its budget ran out after 41 minutes, so no IDFT netlist is shown equivalent.
 - The IDFT's timing rests on register copies that carry the ``keep`` attribute. A flow that ignores the attribute merges the copies into registers of high fanout, and the unit then misses the clock again. The copies cost about 3,100 registers and 2% of the unit's area.
 - The IDFT's slack is small against the spread of synthesis results, because the synthesis tool trades spare time for area across the whole unit. With 21-bit values, widening the butterfly hold registers alone moved the worst slack of a path in the output buffer, which that change does not touch, from 143.0 to 96.5 ps, and the worst netlist slack of the last stage moved between -36.5 and +96.1 ps with changes of the lane product split alone. With 23-bit values the twiddle product is split at twiddle bit 11 and summed in a step of its own, and the lane sums take two steps, so each stage is two cycles longer (fill latency 16,295 cycles, still one point per cycle).
 - Synthesis of the IDFT reports six nets that drive many register inputs, the largest 370 of them, and leaves their buffers to layout.
 - The IDFT relies on its source for a supported N_RB, a stable length over the transform and ``last`` on the M-th point. Only the checker's assertions catch a broken contract, and the unit does not recover from one. The transform pass keeps the contract also when a job is aborted, by finishing the row in progress with whatever its buffer holds.
-- The transform pass ``kt_dfts_pass`` synthesized alone with its IDFT (``make synth TOP=kt_dfts_pass RTL_F=rtl/idft/kt_dfts_unit.f``, on the 21-bit IDFT) meets 3,125 ps on its netlist before placement with 14.8 ps to spare (in the IDFT's output normalization) and by the synthesis estimate with 69 ps, with 275,657 cells. Its scratch reader keeps the filled flag of its read slot in a register of its own, found for both next slots and chosen by the slot advance, because the flag lookup ahead of the read enable had missed the clock by 286.9 ps. It has not been synthesized with the 23-bit IDFT.
+- The transform pass ``kt_dfts_pass`` synthesized alone with its IDFT (``make synth TOP=kt_dfts_pass RTL_F=rtl/idft/kt_dfts_unit.f``, on the 21-bit IDFT) meets 3,125 ps on its netlist before placement with 14.8 ps to spare (in the IDFT's output normalization) and by the synthesis estimate with 69 ps, with 275,657 cells. Its scratch reader keeps the filled flag of its read slot in a register of its own, found for both next slots and chosen by the slot advance, because the flag lookup ahead of the read enable had missed the clock by 286.9 ps. This unit run has not been repeated with the 23-bit IDFT, whose transform pass is laid out with it (``kt_dfts_pass_flat``, below).
 - The transform pass costs one idle cycle per row, so a job with N = 1 streams 0.87 points per cycle into the IDFT (``make test-dfts_pass``). Rows are not aligned to the 128-byte beat, and a beat that holds the end of one row and the start of the next is read twice.
 - The transform pass keeps one set of sums and one erase map, and relies on the scheduler hold to keep every other job off the SME link until its pass is done. The checker asserts this (``a_collector_alone``), and the pass would restart its sums for a new job that broke it.
 - The unit test of the transform pass drives every symbol-0 beat of the allocation but only one in 16 of the other beats, which carry nothing but erase flags. It checks the IDFT outputs only as far as they reach the beats unchanged, because ``make test-idft`` holds the IDFT itself.
