@@ -267,7 +267,7 @@ Unit notes
 Tile DMA
 ~~~~~~~~
 
-Each read manager keeps 16 bursts outstanding, one ID each, and splits requests at 4 KB boundaries. A burst's timer starts when it is allocated and restarts at the address handshake and at every beat. A burst that times out ends for its job, keeps its ID until its late response has arrived and is then discarded. The write manager issues addresses in request order and data in address order, and a burst's timer runs only while it waits on the memory and restarts at its address handshake. It posts a ``WRITE_ERROR`` event with the burst's start address for every failed data burst and holds that request's completion until the event is taken. Events wait in the burst table and are taken at most one per cycle in the order the bursts failed, and of bursts that failed in the same cycle the one issued first is taken first. The job queue keeps the address of a job's first event, so this order puts the job's first failed burst into its error record. A single 16 x 16 order matrix holds both orders. Failed bursts stand in it ahead of the running ones, in failure order, and the running bursts stand in issue order. A burst that fails moves behind the waiting failures and ahead of every running burst, and the bursts that fail in one cycle keep their issue order among themselves. Bursts behind a held W beat often expire in the same cycle as the burst that owns it, and the owner then goes first because it was issued first. Each manager issues at most one address every two cycles, which costs nothing for bursts of two beats or more. Both managers raise the fatal port event through ``kt_dma_port_timeout``, which counts ``TIMEOUT`` cycles while every ID is held by a timed-out burst and fires once per such spell. Tile fetch announces the next tile, or the second half of a split tile, once every read of the current one is issued.
+Each read manager keeps 16 bursts outstanding, one ID each, and splits requests at 4 KB boundaries. A burst's timer starts when it is allocated and restarts at the address handshake and at every beat. A burst that times out ends for its job, keeps its ID until its late response has arrived and is then discarded. A burst whose final beat lacks ``RLAST`` is marked late in the same way, so its ID is not issued again while the memory may still send beats on it. The write manager issues addresses in request order and data in address order, and a burst's timer runs only while it waits on the memory and restarts at its address handshake. It posts a ``WRITE_ERROR`` event with the burst's start address for every failed data burst and holds that request's completion until the event is taken. Events wait in the burst table and are taken at most one per cycle in the order the bursts failed, and of bursts that failed in the same cycle the one issued first is taken first. The job queue keeps the address of a job's first event, so this order puts the job's first failed burst into its error record. A single 16 x 16 order matrix holds both orders. Failed bursts stand in it ahead of the running ones, in failure order, and the running bursts stand in issue order. A burst that fails moves behind the waiting failures and ahead of every running burst, and the bursts that fail in one cycle keep their issue order among themselves. Bursts behind a held W beat often expire in the same cycle as the burst that owns it, and the owner then goes first because it was issued first. Each manager issues at most one address every two cycles, which costs nothing for bursts of two beats or more. Both managers raise the fatal port event through ``kt_dma_port_timeout``, which counts ``TIMEOUT`` cycles while every ID is held by a timed-out burst and fires once per such spell. Tile fetch announces the next tile, or the second half of a split tile, once every read of the current one is issued.
 
 Ingress and Gram array
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -477,7 +477,7 @@ Errors and aborts
 
 A read error, a read timeout or a sequence error aborts the job. The block issues no further reads for it, discards the beats of its bursts still in flight, drops every token of the job in every unit, and writes its status record once no unit holds any token of the job. Later jobs, whether already in flight or not, are not disturbed and complete normally. An aborted job's context is freed only after its status has its write response and no unit holds a token of the job, so its tag cannot be reused while any of its data is in flight.
 
-A read burst that times out is counted as ended for its job, but its ID stays reserved until its response arrives, and that late response is discarded. Write address, write data and write response waits are timed out in the same way. A timed-out write response marks the job ``WRITE_ERROR`` and its ID stays reserved until the response arrives. When all 16 IDs of a port are reserved by timed-out bursts for ``TIMEOUT`` cycles, the port is unusable: the block logs a fatal entry, sets ``FATAL`` and halts. The fatal entry belongs to no job. It has code ``ABORTED``, detail 3, job ID 0 and address 0, and it is logged once for each spell in which every ID stays reserved.
+A read burst that times out is counted as ended for its job, but its ID stays reserved until its response arrives, and that late response is discarded. A read burst whose final beat comes without ``RLAST`` is handled the same way: it ends for its job with ``SEQUENCE_ERROR`` detail 2, its ID stays reserved until a beat with ``RLAST`` arrives on that ID, and every beat up to that one is discarded. It then counts as a timed-out burst for the fatal port event below. Write address, write data and write response waits are timed out in the same way. A timed-out write response marks the job ``WRITE_ERROR`` and its ID stays reserved until the response arrives. When all 16 IDs of a port are reserved by timed-out bursts for ``TIMEOUT`` cycles, the port is unusable: the block logs a fatal entry, sets ``FATAL`` and halts. The fatal entry belongs to no job. It has code ``ABORTED``, detail 3, job ID 0 and address 0, and it is logged once for each spell in which every ID stays reserved.
 
 A write burst waits on the memory while its address is presented and not accepted, while a W beat of its own or of an earlier burst is presented and not accepted, and from the acceptance of its address and last beat until its response arrives. The wait restarts at the burst's address handshake and, until its last beat is accepted, at every W handshake. A burst whose wait reaches ``TIMEOUT`` cycles fails with detail 3. A held W beat therefore fails its own burst and every later burst whose data waits behind it, each ``TIMEOUT`` cycles after its own wait began, and a later burst whose address was accepted never fails before the burst that owns the beat. The first failed burst of a job is the one that failed first, and of bursts that fail in the same cycle the one whose address was issued first. When a held W beat is the only fault, it is the burst that owns the beat.
 

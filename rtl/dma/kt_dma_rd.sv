@@ -65,7 +65,7 @@ module kt_dma_rd
   // BURST TABLE, one entry per ID
   logic         [       Ids-1:0] id_valid;  // ID reserved
   logic         [       Ids-1:0] id_done;  // final beat received
-  logic         [       Ids-1:0] id_late;  // timed out, waiting for the late response
+  logic         [       Ids-1:0] id_late;  // ended early, waiting for the rest of the response
   logic         [       Ids-1:0] id_failed;  // error seen, remaining beats dropped
   logic         [       Ids-1:0] id_event;  // error event not yet posted
   burst_t                        id_burst                                             [Ids];
@@ -283,10 +283,12 @@ module kt_dma_rd
         if (id_done[i] && !id_event[i]) begin
           id_valid[i] <= 1'b0;
         end
-        if (id_hit[i] && (beat_last || expected_last)) begin
+        // A final beat without RLAST ends the burst for its job, but the memory may still send
+        // beats on the ID, so the ID is kept until the beat with RLAST as after a timeout.
+        if (id_hit[i] && beat_last) begin
           id_done[i] <= 1'b1;
         end
-        if (id_expire[i]) begin
+        if (id_expire[i] || (id_hit[i] && expected_last && !beat_last)) begin
           id_late[i] <= 1'b1;
         end
         if (id_hit[i] && (resp_error || seq_error)) begin

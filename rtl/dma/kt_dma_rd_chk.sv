@@ -66,7 +66,8 @@ module kt_dma_rd_chk
 
   assign ar_taken = arvalid && arready;
   assign r_taken = rvalid && rready;
-  assign r_final = r_taken && outstanding[rid] && (rlast || (burst_beats[rid] == burst_len[rid]));
+  // A burst stays outstanding until its RLAST, also when its final beat came without one.
+  assign r_final = r_taken && outstanding[rid] && rlast;
   assign crosses_page = int'(araddr[11:0]) + (int'(arlen) + 1) * BeatBytes > 4096;
 
   always_comb begin
