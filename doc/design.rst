@@ -526,6 +526,8 @@ Packer
 
 Two gather banks of four lane RAMs (1,152 x 64 bits each, 36 KB per bank) hold one layer-RE per word, with layer l of subcarrier k in lane RAM (k + l) mod 4. A bank gathers G = floor(32 / U) RBs, independent of modulation. Each (layer, symbol) run of a gather is one write request with exact strobes, and each 64-byte line of the fault map is one request. Only the oldest unfinished job issues requests, so every completion belongs to it.
 
+The descriptor check refuses a layer count outside 1 to 16, but the packer's own ports can still carry one, and the packer then gathers min(U, 16) layers. A context of 17 to 31 layers still sends ceil(U / 4) beats per subcarrier and symbol. The fill side takes them all, drops the lanes of layers 16 and up and hands on groups of 16 layers, and the status record gives the SINR sums of layers 0 to 15. A context of 0 layers has no LLR beats and no group, and its fault map and status record are written as for any other job, with no SINR sums. Every group therefore holds 1 to 16 layers and fits the 1,152 words of a lane RAM.
+
 The packer has five sources of writes, and the oldest job's requests are taken from them in this order of priority: the status record, a fault map line, a precoder burst, a burst of transform-pass LLRs and a gather run. A request is issued only when its data is queued or, for a gather run, when the run's bank reads can start, so no request waits on a later one. An order queue of four entries remembers the source of each request and steers the write data.
 
 - Scratch rows. On a retirement beat the demapper puts x~ of a DFT-s-OFDM lane into bytes 3:0 of the lane, I low and Q high, and zero where the RE is erased. The gather stores it like any layer-RE, and the drain writes such a layer as if it were 16QAM, at ``S + 576 N l`` instead of the layer's LLR buffer, with kind ``KT_WR_SCRATCH``. S has bits 5:0 of ``SCRATCH_ADDR`` cleared, so every scratch row starts on an 8-byte granule.
@@ -546,7 +548,7 @@ The SINR sum of a DFT-s-OFDM layer first counts the subcarriers where the layer 
 
 We write the fault map of a job with DFT-s-OFDM layers as it arrives and do not hold it until the pass ends. Holding it would stop the stat link, which would stall the small-matrix engine before the job's last retirement beat, and the fence waits for that beat. Precoder lines and LLR beats are taken into separate queues, so lines of the next job never block the current job's LLRs, and the other way round.
 
-``HasIdft = 0`` removes the raw lanes of the demapper, ``kt_pack_pass``, the ``rho_bar`` registers and the products, and ``HasPrecoder = 0`` removes the precoder queue. The checker ``kt_pack_chk`` asserts that scratch, LLR and precoder requests stay inside their job's buffers and write each byte once, that the fence follows every scratch completion of its job, that the transform beats follow the beat format, and that the status follows the pass's last beat and every precoder block. ``kt_pack_lines_chk`` asserts for both line queues that every data beat belongs to the oldest burst taken and that only the burst's last beat closes it.
+``HasIdft = 0`` removes the raw lanes of the demapper, ``kt_pack_pass``, the ``rho_bar`` registers and the products, and ``HasPrecoder = 0`` removes the precoder queue. The checker ``kt_pack_chk`` asserts that scratch, LLR and precoder requests stay inside their job's buffers and write each byte once, that the fence follows every scratch completion of its job, that the transform beats follow the beat format, that every group holds 1 to 16 layers, and that the status follows the pass's last beat and every precoder block. ``kt_pack_lines_chk`` asserts for both line queues that every data beat belongs to the oldest burst taken and that only the burst's last beat closes it.
 
 Transform-precoding IDFT
 ~~~~~~~~~~~~~~~~~~~~~~~~

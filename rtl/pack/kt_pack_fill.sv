@@ -122,6 +122,7 @@ module kt_pack_fill
   logic rb_end;
   logic job_end;
   logic group_end;
+  logic job_empty;
 
   assign close_pending = group_valid;
   assign held_full = (3'(groups_held) + 3'(close_pending)) >= 3'd2;
@@ -158,7 +159,7 @@ module kt_pack_fill
     end else begin
       unique case (state_q)
         FillIdle: begin
-          if (job_valid) state_q <= job_no_data ? FillNext : FillRun;
+          if (job_valid) state_q <= (job_no_data || job_empty) ? FillNext : FillRun;
         end
         FillRun: begin
           if (ctx.abort[tag_q] || (accept && job_end)) state_q <= FillNext;
@@ -169,8 +170,17 @@ module kt_pack_fill
   end
 
   // JOB SETUP AND POSITION
+  // A context of 17 to 31 layers is gathered as 16 layers. Its beats still
+  // come ceil(U / 4) to a subcarrier and symbol, and the lanes of layers 16
+  // and up are taken and dropped. At 29 to 31 layers the beat count of the
+  // geometry wraps to 0, so quad_end still falls on the eighth beat. A context
+  // of 0 layers has no LLR beats.
   kt_pack_geom_t job_geom;
+  logic [4:0] job_layers;
+
   assign job_geom = kt_pack_geom(ctx.ctx[job_tag].layers);
+  assign job_layers = ctx.ctx[job_tag].layers[4] ? 5'(KtMaxLayers) : ctx.ctx[job_tag].layers;
+  assign job_empty = (ctx.ctx[job_tag].layers == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -190,7 +200,7 @@ module kt_pack_fill
       quad_base_q <= '0;
     end else if ((state_q == FillIdle) && job_valid) begin
       tag_q <= job_tag;
-      layers_q <= ctx.ctx[job_tag].layers;
+      layers_q <= job_layers;
       geom_q <= job_geom;
       lane_words_q[0] <= '0;
       lane_words_q[1] <= PackBankAddrW'(job_geom.run_words);
