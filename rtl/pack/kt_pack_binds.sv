@@ -59,6 +59,7 @@ bind kt_pack kt_pack_chk u_pack_chk (
     .fill_half         (fill_half),
     .group_push        (group_push),
     .group_push_ready  (group_push_ready),
+    .group_layers      (group_new.layers),
     .order_push        (req_fire),
     .order_push_ready  (order_push_ready)
 );

@@ -77,6 +77,7 @@ module kt_pack_chk
     input logic                      fill_half,
     input logic                      group_push,
     input logic                      group_push_ready,
+    input logic [               4:0] group_layers,
     input logic                      order_push,
     input logic                      order_push_ready
 );
@@ -172,7 +173,12 @@ module kt_pack_chk
   assert property (req_valid && (req_kind == KT_WR_STATUS) |->
       (req_addr == {ctx[req_tag].status_addr[KtAddrW-1:6], 6'd0}) && (req_beats == 9'd2));
 
-  // LLR requests stay inside the job's layer buffers.
+  // LLR requests stay inside the buffers of the layers that the packer writes,
+  // at most 16 whatever the context holds, and none for a context of 0 layers.
+  function automatic logic [4:0] packed_layers(input logic [4:0] layers);
+    return (layers > 5'(KtMaxLayers)) ? 5'(KtMaxLayers) : layers;
+  endfunction
+
   logic [KtAddrW-1:0] llr_end;
 
   always_comb begin
@@ -185,12 +191,14 @@ module kt_pack_chk
         end
       end
     end
-    llr_end = ctx[req_tag].llr_addr + KtAddrW'(ctx[req_tag].llr_stride) * KtAddrW'(ctx[req_tag].layers - 5'd1) +
+    llr_end = ctx[req_tag].llr_addr +
+        KtAddrW'(ctx[req_tag].llr_stride) * KtAddrW'(packed_layers(ctx[req_tag].layers) - 5'd1) +
         KtAddrW'(144) * KtAddrW'(ctx[req_tag].rb_count) * KtAddrW'(qm_max);
   end
 
   a_llr_in_buffer :
-  assert property (req_valid && (req_kind == KT_WR_LLR) |-> (req_addr >= ctx[req_tag].llr_addr) &&
+  assert property (req_valid && (req_kind == KT_WR_LLR) |-> (ctx[req_tag].layers != '0) &&
+      (req_addr >= ctx[req_tag].llr_addr) &&
       (req_addr + KtAddrW'(BeatBytes) * KtAddrW'(req_beats) <= llr_end + KtAddrW'(BeatBytes - 1)));
 
   // Fault lines of a job go out in address order.
@@ -733,6 +741,9 @@ module kt_pack_chk
 
   a_group_room :
   assert property (group_push |-> group_push_ready);
+
+  a_group_layers :
+  assert property (group_push |-> (group_layers != '0) && (group_layers <= 5'(KtMaxLayers)));
 
   a_order_room :
   assert property (order_push |-> order_push_ready);
