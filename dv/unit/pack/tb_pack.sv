@@ -3,6 +3,7 @@ module tb_pack;
   import kt_pkg::*;
 
   localparam int WatchdogCycles = 4_000_000;
+  localparam int PhaseJobCycles = 200_000;  // from one job's done to the next one's
   localparam int DefaultJobs = 28;
   localparam longint FirstAddr = 40'h0F_FFF0_0000;  // jobs cross the 4 GB line early
   localparam int PrecBurstLines = 16;
@@ -82,6 +83,11 @@ module tb_pack;
     function int quads();
       return (layers + 3) / 4;
     endfunction
+
+    // layers that the packer writes, at most 16 whatever the context holds
+    function int packed_layers();
+      return (layers > KtMaxLayers) ? KtMaxLayers : layers;
+    endfunction
   endclass
 
   // CLOCK AND RESET
@@ -137,7 +143,7 @@ module tb_pack;
     return mix[7:0];
   endfunction
 
-  function automatic pack_job make_job(int index);
+  function automatic pack_job make_job(int index, int context_layers = -1);
     pack_job job;
     int qmax;
     job = new();
@@ -277,6 +283,10 @@ module tb_pack;
       end
       default: ;
     endcase
+    if (context_layers >= 0) begin
+      job.layers   = context_layers;
+      job.rb_count = $urandom_range(8, 1);
+    end
     job.dfts &= (1 << job.layers) - 1;
     if (job.no_data) job.dfts = 0;
     if (job.abort_mode == 1 && index != 23) begin
@@ -291,10 +301,12 @@ module tb_pack;
 
     // buffers, each job in its own address range
     qmax = 0;
-    for (int layer = 0; layer < job.layers; layer++) if (job.qm(layer) > qmax) qmax = job.qm(layer);
+    for (int layer = 0; layer < job.packed_layers(); layer++) if (job.qm(layer) > qmax) qmax = job.qm(layer);
+    // a job without layers still gets a stride, so that a stray LLR write is reported by its address
+    if (qmax == 0) qmax = 2;
     job.llr_addr = round_up(next_free, 64) + 64 * $urandom_range(8);
     job.llr_stride = round_up(144 * job.rb_count * qmax, 64) + 64 * $urandom_range(2);
-    job.fault_addr = round_up(job.llr_addr + job.layers * job.llr_stride, 64) +
+    job.fault_addr = round_up(job.llr_addr + job.packed_layers() * job.llr_stride, 64) +
         64 * $urandom_range(1);
     job.status_addr = round_up(job.fault_addr + 48 * job.rb_count, 64) + 64 * $urandom_range(1) +
         $urandom_range(63);
@@ -302,7 +314,7 @@ module tb_pack;
     // bits 5:0 of the scratch base are ignored
     job.scratch_addr = round_up(job.precoder_addr, 64) + job.rb_count * 64 * job.block_lines() +
         64 * $urandom_range(3) + $urandom_range(63);
-    next_free = (job.scratch_addr & ~longint'(63)) + 576 * job.rb_count * job.layers;
+    next_free = (job.scratch_addr & ~longint'(63)) + 576 * job.rb_count * job.packed_layers();
 
     // subcarrier records
     job.fault = new[job.sc_count()];
@@ -479,6 +491,7 @@ module tb_pack;
   int pass_beats_total;
   int sinr_pulses;
   int fences;
+  int llr_high_beats;  // beats of layers 16 and up
 
   function automatic byte unsigned raw_value(int job, int layer, int symbol, int sc, int byte_index);
     return llr_value(job + 8192, layer, symbol, sc, byte_index);
@@ -557,7 +570,7 @@ module tb_pack;
           bit finished;
           bit retired;
           job = jobs[llr_job];
-          retired = (llr_sc == job.sc_count());
+          retired = (llr_sc == job.sc_count()) || (job.quads() == 0);
           finished = job.no_data || (job.aborted && (llr_extra >= job.extra_tokens || (retired && !in_pass))) ||
               (retired && (job.dfts == 0 || (in_pass && pass_layer < 0)));
           if (job.abort_mode == 1 && llr_sent == job.abort_beat && !abort_request[llr_job]) begin
@@ -630,6 +643,7 @@ module tb_pack;
               llr_link.job_last <= (llr_sc == job.sc_count() - 1) && (llr_symbol == KtSymbols - 1) &&
                   (llr_quad == job.quads() - 1);
               llr_link.transform <= 1'b0;
+              if (4 * llr_quad >= KtMaxLayers) llr_high_beats++;
               for (int lane = 0; lane < KtLanesPerBeat; lane++) begin
                 int layer;
                 kt_llr_lane_t lane_value;
@@ -642,7 +656,7 @@ module tb_pack;
                     lane_value.llr[bit_index] = (bit_index < 4) ?
                         raw_value(job.index, layer, llr_symbol, llr_sc, bit_index) : 8'd0;
                   end else begin
-                    lane_value.llr[bit_index] = (layer < job.layers && bit_index < job.qm(layer)) ?
+                    lane_value.llr[bit_index] = (layer < job.packed_layers() && bit_index < job.qm(layer)) ?
                         llr_value(job.index, layer, llr_symbol, llr_sc, bit_index) : 8'($urandom());
                   end
                 end
@@ -802,7 +816,7 @@ module tb_pack;
         int layer;
         offset = addr - job.llr_addr;
         layer  = int'(offset / job.llr_stride);
-        if (offset < 0 || layer >= job.layers ||
+        if (offset < 0 || layer >= job.packed_layers() ||
             offset % job.llr_stride >= 144 * job.rb_count * job.qm(
                 layer
             )) begin
@@ -819,7 +833,7 @@ module tb_pack;
         int layer;
         offset = addr - (job.scratch_addr & ~longint'(63));
         layer  = int'(offset / (576 * job.rb_count));
-        if (offset < 0 || layer >= job.layers || !job.dfts[layer]) begin
+        if (offset < 0 || layer >= job.packed_layers() || !job.dfts[layer]) begin
           $fatal(1, "pack: job %0d scratch write to %h outside its rows", job.index, addr);
         end
       end
@@ -1011,7 +1025,7 @@ module tb_pack;
         $fatal(1, "pack: fence with a scratch completion still due");
       end
     end
-    for (int layer = 0; layer < job.layers; layer++) begin
+    for (int layer = 0; layer < job.packed_layers(); layer++) begin
       if (!job.dfts[layer]) continue;
       for (int symbol = 0; symbol < KtSymbols; symbol++) begin
         for (int sc = 0; sc < job.sc_count(); sc++) begin
@@ -1087,7 +1101,7 @@ module tb_pack;
         loaded += job.fault[sc][KtFaultLoaded];
         failed += job.fault[sc][KtFaultFailed];
         promoted += job.fault[sc][KtFaultPromoted];
-        for (int layer = 0; layer < job.layers; layer++) begin
+        for (int layer = 0; layer < job.packed_layers(); layer++) begin
           if (job.sinr_valid[sc][layer]) begin
             sinr[layer] += job.dfts[layer] ? job.rho_bar[layer] : job.rho[sc*KtMaxLayers+layer];
           end
@@ -1135,7 +1149,7 @@ module tb_pack;
 
     // LLR buffers and fault map
     if (!job.no_data) begin
-      for (int layer = 0; layer < job.layers; layer++) begin
+      for (int layer = 0; layer < job.packed_layers(); layer++) begin
         for (int symbol = 0; symbol < KtSymbols; symbol++) begin
           for (int sc = 0; sc < job.sc_count(); sc++) begin
             for (int bit_index = 0; bit_index < job.qm(layer); bit_index++) begin
@@ -1156,7 +1170,7 @@ module tb_pack;
           fault_bytes_checked++;
         end
       end
-      for (int layer = 0; layer < job.layers; layer++) begin
+      for (int layer = 0; layer < job.packed_layers(); layer++) begin
         if (!job.dfts[layer]) continue;
         for (int symbol = 0; symbol < KtSymbols; symbol++) begin
           for (int sc = 0; sc < job.sc_count(); sc++) begin
@@ -1192,6 +1206,10 @@ module tb_pack;
   endfunction
 
   // RUN
+  int     main_jobs;
+  int     phase_done;
+  longint phase_cycle;
+
   initial begin
     if (!$value$plusargs("jobs=%d", job_count)) job_count = DefaultJobs;
     if (job_count < 24) $fatal(1, "pack: +jobs below 24 leaves planned cases out");
@@ -1208,6 +1226,35 @@ module tb_pack;
       $fatal(1, "pack: watchdog after %0d cycles, %0d of %0d jobs done", cycle, done_index,
              job_count);
     end
+
+    // LAYER COUNTS OUTSIDE 1 TO 16
+    // The packer writes the first 16 layers of a larger context and no LLRs
+    // for a context of 0 layers. Every such job is followed by a legal one.
+    main_jobs = job_count;
+    for (int count = 17; count <= 32; count++) begin
+      jobs.push_back(make_job(job_count, count % 32));
+      abort_request.push_back(1'b0);
+      job_count++;
+      jobs.push_back(make_job(job_count));
+      abort_request.push_back(1'b0);
+      job_count++;
+    end
+    phase_done = done_index;
+    phase_cycle = cycle;
+    while (done_index < job_count) begin
+      @(posedge clk);
+      if (done_index != phase_done) begin
+        phase_done  = done_index;
+        phase_cycle = cycle;
+      end else if (cycle - phase_cycle > PhaseJobCycles) begin
+        $fatal(1, "pack: watchdog, job %0d with %0d layers not done %0d cycles after the job before it",
+               done_index, jobs[done_index].layers, PhaseJobCycles);
+      end
+    end
+    if (llr_high_beats == 0) $fatal(1, "pack: plan not exercised: no beat of layers 16 and up");
+    $display("pack: %0d jobs with 0 or 17 to 31 layers and %0d legal jobs after them, %0d beats of layers 16 and up",
+             (job_count - main_jobs) / 2, (job_count - main_jobs) / 2, llr_high_beats);
+
     repeat (100) @(posedge clk);
     if (wr_link.b_valid || completions.size() != 0 || requests.size() != 0 || write_count.size() != 0) begin
       $fatal(1, "pack: %0d completions, %0d requests and %0d written bytes left after the last job",
