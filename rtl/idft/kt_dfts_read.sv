@@ -40,6 +40,11 @@ module kt_dfts_read
   localparam int RowDepth = Slots;
   localparam int LastSymbol = KtSymbols - 1;
 
+  // The slot pointers wrap by their width.
+  if (Slots != 2 ** SlotW) begin : g_slots_check
+    $error("kt_dfts_read: Slots must be a power of two");
+  end
+
   typedef enum logic [2:0] {
     KT_REQ_IDLE,
     KT_REQ_SEEK,

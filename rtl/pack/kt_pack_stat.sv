@@ -47,6 +47,11 @@ module kt_pack_stat
   localparam int LineDepth = 2;
   localparam int EntryW = KtFaultW;
 
+  // A new fault map line starts when the 4-bit entry counter wraps.
+  if (PackLineEntries != 16) begin : g_entries_check
+    $error("kt_pack_stat: a fault map line must hold 16 entries");
+  end
+
   typedef struct packed {
     logic [KtTagW-1:0]          tag;
     logic [KtAddrW-1:0]         addr;
