@@ -38,7 +38,7 @@ Targets not met or not measured
 - Adaptive mode with every step promoted is to run no slower than exact mode. On the full carrier it takes 122,235 cycles alone against 121,680 (0.46% more) and 120,166 cycles per slot for two slots back to back against 119,613 (0.46% more), so ``make perf`` fails on both comparisons, and a 24-RB job takes 3.9% longer (``top_promotion_rate``, listed above). The other lines of ``make perf`` pass.
 - The ``make perf`` figures are from seed 1, on the RTL with the banked storage of the step engine. Each job's inputs are drawn when the job is built, after the earlier jobs have run, so a change of timing gives later jobs other channels, and the jobs of target 1 now promote 317 and 309 steps where they promoted 0 and 290 before. The exact jobs take the same cycles as before, and the 16-layer adaptive job, on the same inputs, 796 fewer. At seeds 2 and 3 full promotion is 1.18% slower and 0.09% faster than exact mode alone, and 0.14% and 0.37% slower in two slots, so the full-promotion comparison of ``make perf`` varies with the seed by more than the margin it tests.
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 102 ps to spare (``make synth``), but four units miss the clock on the unbuffered netlist, by up to 12,270 ps in the IDFT behind an inverter that drives 327 loads unbuffered. The full design has not been laid out. The section below gives the figures per unit.
-- No IDFT netlist is shown equivalent to its RTL. Split by unit on netlists synthesized alone, the output unit (``kt_idft_out``) is proved, and stages 0 and 3 ended undecided after 3,600 s and 2,700 s of wall time on a loaded machine, with a finding of a read past the end of a 42-entry table (``kt_idft_stage.sv``). Stages 1 and 2 were not run. The routed packer, scheduler and ingress are proved equal to their RTL only where the RTL is defined, and their full proofs ended without an answer after 2,981 s, 1,200 s and 1,500 s (section "Layout of the units").
+- No IDFT netlist is shown equivalent to its RTL. Split by unit on netlists synthesized alone, the output unit (``kt_idft_out``) is proved, and stages 0 and 3 ended undecided after 3,600 s and 2,700 s of wall time on a loaded machine, with a finding of a read past the end of a 42-entry table (``kt_idft_stage.sv``). Stages 1 and 2 were not run. The routed packer, scheduler and ingress are proved equal to their RTL only where the RTL is defined, and their full proofs ended without an answer after 2,638 s, 1,200 s and 1,500 s (section "Layout of the units").
 - Unit layouts (``make pnr``) are not complete. Every unit but the small-matrix engine, twelve in all, routes on the RTL of this release with no rule error and no negative setup or hold slack at either corner. The small-matrix engine is placed but misses hold after its clock tree and has no routed layout (section "Layout of the units"). Five routed netlists are proved equal to their RTL on the current RTL (the demapper lane, the registers with the job queue, the write and read managers, and the precoder), and the packer, the scheduler and the ingress only where their RTL is defined. The synthesized netlist of the top with the Gram array at 64 lanes passes the X-start check and ``top_smoke`` (``make netlist-xstart``, ``make netlist-test``). It is synthesized with every module kept, because the flat synthesis ran out of memory at 13.3 GB. The section "Layout of the units" below gives the figures.
 
 Coverage and mutants
@@ -114,7 +114,7 @@ Setup slack of the synthesized netlist
      - +700.1 ps or more
      -
 
-The misses are set by fan-out on unbuffered nets and by ripple chains that the estimate accepts, which layout buffers and resizes. The unit layouts below meet the clock at the slow corner with 171.9 ps or more on every routed unit, among them the IDFT (+334.2 ps), the scheduler (+938.8 ps) and the precoder (+665.2 ps). The full design has not been laid out. The previous full-size run, with the step engine beside the equalization engine and the 21-bit IDFT, gave 5.13 million cells, 32 ps of estimate margin and netlist misses of -77.9 ps in the precoder, -46.6 ps in the demapper, -32.2 ps in the IDFT and -2.7 ps in the Cholesky engine. The ten worst paths of this run were listed by ``make synth`` itself, and ``make synth-paths`` was not run on the full netlist.
+The misses are set by fan-out on unbuffered nets and by ripple chains that the estimate accepts, which layout buffers and resizes. The unit layouts below meet the clock at the slow corner with 10.7 ps or more on every routed unit, among them the IDFT (+334.2 ps), the scheduler (+938.8 ps) and the precoder (+665.2 ps). The full design has not been laid out. The previous full-size run, with the step engine beside the equalization engine and the 21-bit IDFT, gave 5.13 million cells, 32 ps of estimate margin and netlist misses of -77.9 ps in the precoder, -46.6 ps in the demapper, -32.2 ps in the IDFT and -2.7 ps in the Cholesky engine. The ten worst paths of this run were listed by ``make synth`` itself, and ``make synth-paths`` was not run on the full netlist.
 
 Each unit below was also synthesized alone, with the command in its row. Such a run has its own synthesis estimate, and the netlist figure is the worst slack of the unit timed with ideal clocks and unbuffered nets.
 
@@ -190,10 +190,10 @@ The rows of the demapper lane, the registers and job queue, the scheduler, the C
      - +485.6 / +1,272.8 ps, TNS 0 / 0
      - +28.4 / +19.7 ps, TNS 0 / 0
    * - ``kt_pack_flat``
-     - 88,862 (96)
-     - 98,104 nets, 0 open, 0 rule errors
-     - +171.9 / +1,341.3 ps, TNS 0 / 0
-     - +21.4 / +20.8 ps, TNS 0 / 0
+     - 87,899 (96)
+     - 97,140 nets, 0 open, 0 rule errors
+     - +10.7 / +1,305.4 ps, TNS 0 / 0
+     - +15.5 / +15.2 ps, TNS 0 / 0
    * - ``kt_dma_wr_flat``
      - 14,455 (0)
      - 15,148 nets, 0 open, 0 rule errors
@@ -261,9 +261,9 @@ The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST
 - ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, in 8 s on its 1,179 output bits. Its reference holds unknown constants of the same form in the request split registers and in the error code and detail of each of the 16 IDs.
 - ``EQ_UNIT=kt_precoder_flat``, with the same reset, in 208 s on its 540 output bits and the 5,892 pins of its 166 RAM macros. Its reference reads an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM. Every read sets the row register to 0, so only its power-up value can select the missing row.
 
-The packer, the scheduler and the ingress are proved only where their RTL is defined. With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer passes in 53 s (668 output bits, 7,872 macro pins), the routed scheduler in 94 s (3,613 output bits, 28,268 macro pins) and the routed ingress with 11,533 compare points. With the full claim the packer's proof ended without an answer after 2,981 s of a 3,600 s budget, with no relation found between its registers, the scheduler's after its budget of 1,200 s and the ingress's after 1,500 s. None of the three is signed off.
+The packer, the scheduler and the ingress are proved only where their RTL is defined. With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer passes in 67 s (668 output bits, 7,872 macro pins), the routed scheduler in 94 s (3,613 output bits, 28,268 macro pins) and the routed ingress with 11,533 compare points. With the full claim the packer's proof ended without an answer after 2,638 s of a 3,000 s budget (``EQ_BUDGET=3000``, 4,663 s of processor time at a load average of about 20), with no relation found between its registers and 382 registers of the reference without a partner, the scheduler's after its budget of 1,200 s and the ingress's after 1,500 s. None of the three is signed off.
 
-- The packer's reference reads an unknown value past the ninth row of each of its eight gather banks, which hold 1,152 words on nine macros of 128 words, and past the single row of the RAMs of its two line queues. The line queues take the read data only in the cycle after a read, so that value is never loaded. The gather banks are never read past their end for 1 to 16 layers, because a group holds at most 1,152 words per bank. With 0 or 17 to 31 layers in a context, which the descriptor check refuses but the packer's own ports allow, the drain's 4-bit layer index never reaches the last layer, the run loop of the group does not end, and the word address runs past the end of the bank, so the unknown value reaches the write data. This follows from reading the RTL and has not been simulated. It has not been shown to be what keeps the full proof open.
+- The packer's reference reads an unknown value past the ninth row of each of its eight gather banks, which hold 1,152 words on nine macros of 128 words, and past the single row of the RAMs of its two line queues. The line queues take the read data only in the cycle after a read, so that value is never loaded. The gather banks are never read past their end, because a group holds 1 to 16 layers and so at most 1,152 words per bank. A context of 17 to 31 layers is gathered as 16 layers and one of 0 layers has no group, which ``make test-pack`` drives and ``a_group_layers`` asserts. The reference still holds that read, because the 4-bit row register can select rows 9 to 15, so the proof has to show that no address reaches them, and on this RTL it still ended without an answer.
 - The scheduler's reference reads unknown values past the 15 rows of its window banks, past the end of the reader list of the window read ports and past the single row of the step rows FIFO. They have not been followed further.
 - The layout wrapper of the ingress (``syn/kt_ingress_flat.sv``) left ``upper`` of its tile link undriven, so an earlier layout and proof did not cover the second half of a two-bank tile. The wrapper now drives it from a port of its own, and the ingress was laid out again (the row above). Its routed netlist passes with unknown values as don't care (11,533 compare points, under 5 minutes), and with the full claim the proof ended without an answer when its wall budget of 1,500 s ran out beside a ``.ci/run``. Its reference reads unknown values from the read data of its 12 channel and sample banks, from ``chan0_tile`` and ``smp0_tile``, and at six reads past the end of an array in the ingress, which have not been traced.
 
