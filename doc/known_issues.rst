@@ -361,14 +361,12 @@ Weaknesses
 - The window's two banks serve the feed, the Cholesky request reader and the step reader, at most one reader per bank and cycle, so two readers whose next words share a parity wait for each other. In adaptive mode at S = 12 that is about 24 words per subcarrier at 8 layers and 60 at 16, against 33 and 82 cycles. Full promotion needs 34 and 94 words.
 - The entry information beside the store (exponents, flags, step error, layer and channel exponents) is kept in flops for 32 entries, about 5 kbit.
 - The engines of ``make test-sched`` return fixed functions of each request. The step arithmetic, promotion and equalization behind the scheduler are checked bit for bit in ``make test-sched_sme``, at 64 antennas and 8 and 16 layers only.
-- The packer relies on the descriptor check for a layer count of 1 to 16. With 0 or 17 to 31 layers in a context its drain would repeat the runs of one group without end and read past its gather banks. No descriptor with such a count reaches the packer in ``kt_mud``, and no test drives the packer alone with one.
 - The packer trusts the transform pass to send its beats in the order of the beat format. ``kt_pack_pass`` ends a layer's last line on the beat of symbol 11 that holds the last time point, and only the checker's ``a_pass_order`` catches a broken sequence.
 - The transform-pass LLRs and the precoder lines use ``kt_pack_lines`` queues of eight and 16 525-bit lines, which ``kt_fifo`` places in two-port RAMs. The synthesis figures below were taken with a precoder queue of eight lines.
 - ``kt_pack_lines`` drops a line of an aborted job only when no taken burst still owes data, which is right only while its consumer takes the bursts of the oldest job alone. A consumer that took a later job's burst while an aborted job's unclosed lines sat ahead of it would send those lines as that burst's data. ``kt_pack`` keeps the rule, and ``kt_pack_lines_chk`` asserts that every data beat belongs to the oldest burst taken.
 - The run requests of ``kt_pack_lines`` and ``kt_pack_drain`` fall without a take when their job is aborted. ``kt_pack`` decides on a take in the cycle it sees the request, so nothing is lost, but neither output is a valid and ready handshake that another consumer could hold.
-- ``kt_pack_stat`` starts a new fault-map line by letting its 4-bit entry counter wrap, and ``kt_dfts_read`` wraps its slot pointers at 32 by their width. Both rely on powers of two (16 entries of 32 bits per line, 32 slots), and neither checks this at elaboration.
 - The byte compaction per modulation and the line assembly are written twice, in ``kt_pack_pass`` and ``kt_pack_drain``, and ``kt_dfts_mux`` repeats the grant of ``kt_rd_arb`` with the first requester always ahead. A fix to one copy must be repeated in the other, where one function in ``kt_pack_pkg`` and one grant module could serve both.
-- Synthesized alone behind its flat-port wrapper (``make synth TOP=kt_pack_flat RTL_F=syn/kt_pack_flat.f``), the packer takes 54,376 cells and 34,847 um^2. The synthesis estimate with wires, clock tree and buffers meets 3,125 ps with 212 ps to spare, but the netlist itself misses it by 138 ps. Its worst path runs from the context port, which the wrapper gives an input delay of 625 ps, through the three-operand sum of a layer's LLR base in ``kt_pack_pass``. Paths from the first-beat flag of ``kt_pack_pass`` through its emit decision into the output stage of the line queue miss by up to 114 ps on unbuffered nets of high fanout. The packer has not been laid out.
+- Synthesized alone behind its flat-port wrapper (``make synth TOP=kt_pack_flat RTL_F=syn/kt_pack_flat.f``), the packer takes 54,376 cells and 34,847 um^2. The synthesis estimate with wires, clock tree and buffers meets 3,125 ps with 212 ps to spare, but the netlist itself misses it by 138 ps. Its worst path runs from the context port, which the wrapper gives an input delay of 625 ps, through the three-operand sum of a layer's LLR base in ``kt_pack_pass``. Paths from the first-beat flag of ``kt_pack_pass`` through its emit decision into the output stage of the line queue miss by up to 114 ps on unbuffered nets of high fanout. Its layout is in the section "Layout of the units".
 - The fault map of a job with DFT-s-OFDM layers is written during retirement, before the transform pass ends, and only its status record waits for the pass.
 - Verilator compiles every process of the top-level testbench into one C++ coroutine, with the tasks and functions that it calls inlined. While one process ran every test, that coroutine had 361,000 lines and filled a 30 MB file, which took most of the 37 minutes of the build (``make perf``). The core and job-path tests now run in a process each, and the DFT-s-OFDM and precoder tests in one process per group, so the largest coroutine (``top_irq_race``) has about 70,000 lines. A test added to one of the two groups still grows the coroutine of its group.
 - With the test processes split, most of the build of the top-level testbench is the design itself. With coverage on and ``JOBS=2`` the build took 15.4 minutes, 23.7 CPU minutes, on this machine while other jobs kept it loaded (``make top-tb SIM=verilator JOBS=2`` with the Verilator flags of ``make coverage``). Without coverage it took 7.5 minutes, 11.7 CPU minutes (``make test-top_smoke SIM=verilator JOBS=2``, which builds the testbench and runs the smoke test). The largest generated file is now 7.9 MB, the coverage set-up of the design, against 30 MB before. The files of the test processes compile without optimization (``dv/tb/kt_tb_opt.mk``), which saves about 5 CPU minutes, while the design's files keep ``-Os`` and take most of the 23.7 CPU minutes. The 32 tests of that build took 684 s in all, against 649 s with the test processes at ``-Os`` in the coverage run, and ``top_random`` alone took 7% more CPU time.
