@@ -32,6 +32,8 @@ EQ_CLOCKS  ?= clk
 EQ_RESET   ?=
 EQ_BUDGET  ?= 3600
 EQ_GOLDEN_X ?= free
+EQ_BOXES   ?=
+eq_box_args = $(if $(EQ_BOXES),$(addprefix --blackbox ,$(EQ_BOXES)) --boxes-by-parameters)
 
 
 # LIBRARIES
@@ -178,11 +180,11 @@ eqcheck:
 	$(if $(EQ_UNIT),,$(error EQ_UNIT names no unit))
 	@rm -rf $(EQ_DIR)
 	@mkdir -p $(EQ_DIR)/out
-	@$(call gatesyn_run,$(EQ_DIR)/out/net,$(EQ_UNIT),$(EQ_F),$(EQ_PARAMS),--stages $(EQ_DIR)/out/st)
+	@$(call gatesyn_run,$(EQ_DIR)/out/net,$(EQ_UNIT),$(EQ_F),$(EQ_PARAMS),--stages $(EQ_DIR)/out/st $(eq_box_args))
 	$(if $(EQ_NETLIST),@cp $(EQ_NETLIST) $(EQ_DIR)/out/net.v)
 	@rm -f $(EQ_DIR)/ref.run.json
 	@gatesyn --run-record $(EQ_DIR)/ref.run.json ref --top $(EQ_UNIT) $(addprefix --lib ,$(SYNTH_LIBS)) \
-	  -o $(EQ_DIR)/out/ref.v --findings $(EQ_DIR)/out/ref.findings \
+	  -o $(EQ_DIR)/out/ref.v --findings $(EQ_DIR)/out/ref.findings $(eq_box_args) \
 	  $(addprefix -D,$(SYNTH_DEFINES)) $(addprefix -G,$(EQ_PARAMS)) -f $(EQ_F) > $(EQ_DIR)/ref.log 2>&1; \
 	  $(RECORD_CHECK) $(EQ_DIR)/ref.run.json $$?
 	@grep -E '^(x|z|undriven|full_case|parallel_case|latch) ' $(EQ_DIR)/out/ref.findings || true
