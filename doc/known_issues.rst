@@ -205,10 +205,10 @@ The rows of the demapper lane, the registers and job queue, the scheduler, the C
      - +257.6 / +1,319.4 ps, TNS 0 / 0
      - +1.9 / +13.9 ps, TNS 0 / 0
    * - ``kt_dma_rd_flat`` (1,024-bit data)
-     - 18,618 (0)
-     - 19,768 nets, 0 open, 0 rule errors
-     - +1,835.6 / +2,150.9 ps, TNS 0 / 0
-     - +25.0 / +33.6 ps, TNS 0 / 0
+     - 19,417 (0)
+     - 20,567 nets, 0 open, 0 rule errors
+     - +1,796.2 / +2,123.4 ps, TNS 0 / 0
+     - +32.0 / +30.5 ps, TNS 0 / 0
    * - ``kt_ctl_flat`` (registers and job queue)
      - 28,566 (0)
      - 29,319 nets, 0 open, 0 rule errors
@@ -253,12 +253,12 @@ The packer misses hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a marg
 
 We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners, so the input hold check and the output setup check are pessimistic. The input setup check is optimistic by the spread of the insertion delay between the corners and across the unit's registers.
 
-The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST`` set to the routed ``6_final.v``, proves five routed units equal to their RTL. The read manager and the precoder were laid out again on the RTL of this release for the proof, and their layouts match the rows above figure for figure, as do those of the packer and the scheduler.
+The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST`` set to the routed ``6_final.v``, proves five routed units equal to their RTL. The precoder was laid out again on the RTL of this release for the proof, and its layout matches its row above figure for figure, as does that of the scheduler. The rows of the read and write managers and of the packer are the layouts whose netlists were checked.
 
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset.
 - ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles, on the RTL of this release. Its reference no longer holds an unknown constant, because the producer index is now written under one enable with a two-way data select.
 - ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, in 10 s on its 720 output bits. The write manager was laid out again on the RTL of this release for the proof (the row above). Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the skid buffer, at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
-- ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, in 8 s on its 1,179 output bits. Its reference holds unknown constants of the same form in the request split registers and in the error code and detail of each of the 16 IDs.
+- ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The read manager was laid out again for the proof on the RTL of this release, which keeps a burst's ID after a final beat without ``RLAST`` (the row above). Its reference holds unknown constants of the same form in the request split registers and in the error code and detail of each of the 16 IDs.
 - ``EQ_UNIT=kt_precoder_flat``, with the same reset, in 208 s on its 540 output bits and the 5,892 pins of its 166 RAM macros. Its reference reads an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM. Every read sets the row register to 0, so only its power-up value can select the missing row.
 
 The packer, the scheduler and the ingress are proved only where their RTL is defined. With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer passes in 67 s (668 output bits, 7,872 macro pins), the routed scheduler in 94 s (3,613 output bits, 28,268 macro pins) and the routed ingress with 11,533 compare points. With the full claim the packer's proof ended without an answer after 2,638 s of a 3,000 s budget (``EQ_BUDGET=3000``, 4,663 s of processor time at a load average of about 20), with no relation found between its registers and 382 registers of the reference without a partner, the scheduler's after its budget of 1,200 s and the ingress's after 1,500 s. None of the three is signed off.
