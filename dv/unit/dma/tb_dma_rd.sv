@@ -240,15 +240,23 @@ module tb_dma_rd;
   );
 
   // RLAST FAULTS
-  // An early RLAST is made by asking the memory for fewer beats than the manager expects.
-  // A missing RLAST is made by hiding the memory's RLAST from the manager.
+  // An early RLAST is made by asking the memory for fewer beats than the manager expects, and a
+  // late one by asking for more. A missing RLAST is made by hiding the memory's RLAST from the
+  // manager.
   addr_t early_addr = '1;
   addr_t missing_addr = '1;
+  addr_t late_addr[2] = '{'1, '1};
   int unsigned early_cut = 3;
+  int unsigned late_extra[2] = '{1, 4};
   logic missing_armed;
   logic [3:0] missing_id;
 
-  assign mem_chn_arlen = (chn_araddr == early_addr) ? chn_arlen - 8'(early_cut) : chn_arlen;
+  always_comb begin
+    mem_chn_arlen = chn_arlen;
+    if (chn_araddr == early_addr) mem_chn_arlen = chn_arlen - 8'(early_cut);
+    for (int i = 0; i < 2; i++)
+    if (chn_araddr == late_addr[i]) mem_chn_arlen = chn_arlen + 8'(late_extra[i]);
+  end
   assign chn_rlast = mem_chn_rlast && !(missing_armed && chn_rid == missing_id);
 
   always @(posedge clk) begin
@@ -258,6 +266,57 @@ module tb_dma_rd;
       missing_id <= chn_arid;
     end else if (chn_rvalid && chn_rready && mem_chn_rlast && missing_armed && chn_rid == missing_id)
       missing_armed <= 1'b0;
+  end
+
+  // LATE RLAST MONITOR
+  // After its final beat a late burst holds its ID until its RLAST. The cycles in between where
+  // every ID is reserved and a request waits are those where a freed ID would be taken at once.
+  logic [15:0] chn_reserved;  // from AR to the RLAST the manager sees
+  bit late_open[2];
+  logic [3:0] late_id[2];
+  int unsigned late_len[2];
+  int unsigned late_beats[2];
+  longint unsigned late_held[2];
+  longint unsigned late_blocked[2];
+  int unsigned late_closed[2];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chn_reserved <= '0;
+      late_open   = '{default: 0};
+      late_closed = '{default: 0};
+    end else begin
+      for (int i = 0; i < 2; i++) begin
+        if (late_open[i] && chn_arvalid && chn_arid == late_id[i])
+          $fatal(1, "[tb] ARID %0d issued again before the RLAST of the late burst at %h",
+                 late_id[i], late_addr[i]);
+        if (late_open[i] && late_beats[i] > late_len[i]) begin
+          late_held[i]++;
+          if (&chn_reserved && chn_link.req_valid && !chn_link.req_ready) late_blocked[i]++;
+        end
+        if (late_open[i] && chn_rvalid && chn_rready && chn_rid == late_id[i]) begin
+          late_beats[i]++;
+          if (chn_rlast) begin
+            if (late_beats[i] != late_len[i] + 1 + late_extra[i])
+              $fatal(1, "[tb] late burst at %h ended after %0d beats, %0d sent", late_addr[i],
+                     late_beats[i], late_len[i] + 1 + late_extra[i]);
+            late_open[i] = 0;
+            late_closed[i]++;
+          end
+        end
+        if (chn_arvalid && chn_arready && chn_araddr == late_addr[i]) begin
+          late_open[i] = 1;
+          late_id[i] = chn_arid;
+          late_len[i] = int'(chn_arlen);
+          late_beats[i] = 0;
+          late_held[i] = 0;
+          late_blocked[i] = 0;
+        end
+      end
+      for (int i = 0; i < 16; i++)
+      if (chn_arvalid && chn_arready && chn_arid == 4'(i)) chn_reserved[i] <= 1'b1;
+      else if (chn_rvalid && chn_rready && chn_rlast && chn_rid == 4'(i)) chn_reserved[i] <= 1'b0;
+    end
   end
 
   // ERROR EVENTS
@@ -466,6 +525,7 @@ module tb_dma_rd;
   event_t none[$];
   real chn_rate;
   real smp_rate;
+  longint unsigned phase_start;
 
   initial begin
     timeout = 24'd4000;
@@ -565,6 +625,35 @@ module tb_dma_rd;
     };
     check_events("slverr and decerr", chn_events, want);
     u_mem.clear_error_ranges();
+    u_chn_client.clear();
+
+    // RLAST LATE
+    // Two bursts get RLAST one and four beats after their final beat, while 48-beat requests
+    // keep every ID reserved.
+    late_addr = '{ChnBase + 40'hF_7000, ChnBase + 40'hF_8000};
+    phase_start = u_clkrst.cycle;
+    for (int k = 0; k < 40; k++) begin
+      u_chn_client.post(ChnBase + addr_t'(k * 3072), 48, route_of(key, k % 3, KT_DST_CHAN));
+      key++;
+      if (k == 12) u_chn_client.post(late_addr[0], 16, route_of(key++, 3, KT_DST_CHAN), 15);
+      if (k == 20) u_chn_client.post(late_addr[1], 16, route_of(key++, 3, KT_DST_DESC), 15);
+    end
+    wait_done("rlast late");
+    $display("[tb] rlast late: %0d cycles", u_clkrst.cycle - phase_start);
+    for (int i = 0; i < 2; i++) begin
+      if (late_closed[i] != 1 || late_open[i])
+        $fatal(1, "[tb] late burst at %h not closed by its RLAST", late_addr[i]);
+      if (late_blocked[i] == 0)
+        $fatal(1, "[tb] late burst at %h: no cycle with every ID reserved and a request waiting",
+               late_addr[i]);
+      $display("[tb] rlast late: ID %0d held %0d cycles past the final beat until RLAST %0d beats later, %0d cycles with every ID reserved and a request waiting",
+               late_id[i], late_held[i], late_extra[i], late_blocked[i]);
+    end
+    want = {
+      ev(3, KT_CODE_SEQUENCE_ERROR, 2, late_addr[0]), ev(3, KT_CODE_SEQUENCE_ERROR, 2, late_addr[1])
+    };
+    check_events("rlast late", chn_events, want);
+    late_addr = '{'1, '1};
     u_chn_client.clear();
 
     // RLAST EARLY AND MISSING
