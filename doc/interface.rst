@@ -479,7 +479,7 @@ A read error, a read timeout or a sequence error aborts the job. The block issue
 
 A read burst that times out is counted as ended for its job, but its ID stays reserved until its response arrives, and that late response is discarded. A read burst whose final beat comes without ``RLAST`` is handled the same way: it ends for its job with ``SEQUENCE_ERROR`` detail 2, its ID stays reserved until a beat with ``RLAST`` arrives on that ID, and every beat up to that one is discarded. It then counts as a timed-out burst for the fatal port event below. Write address, write data and write response waits are timed out in the same way. A timed-out write response marks the job ``WRITE_ERROR`` and its ID stays reserved until the response arrives. When all 16 IDs of a port are reserved by timed-out bursts for ``TIMEOUT`` cycles, the port is unusable: the block logs a fatal entry, sets ``FATAL`` and halts. The fatal entry belongs to no job. It has code ``ABORTED``, detail 3, job ID 0 and address 0, and it is logged once for each spell in which every ID stays reserved.
 
-A write burst waits on the memory while its address is presented and not accepted, while a W beat of its own or of an earlier burst is presented and not accepted, and from the acceptance of its address and last beat until its response arrives. The wait restarts at the burst's address handshake and, until its last beat is accepted, at every W handshake. A burst whose wait reaches ``TIMEOUT`` cycles fails with detail 3. A held W beat therefore fails its own burst and every later burst whose data waits behind it, each ``TIMEOUT`` cycles after its own wait began, and a later burst whose address was accepted never fails before the burst that owns the beat. The first failed burst of a job is the one that failed first, and of bursts that fail in the same cycle the one whose address was issued first. When a held W beat is the only fault, it is the burst that owns the beat.
+A write burst waits on the memory while its address is presented and not accepted, while a W beat of its own or of an earlier burst is presented and not accepted, and from the acceptance of its address and last beat until its response arrives. The wait restarts at the burst's address handshake and, until its last beat is accepted, at every W handshake. A burst whose wait reaches ``TIMEOUT`` cycles fails with detail 3. A held W beat therefore fails its own burst and every later burst whose data waits behind it, each ``TIMEOUT`` cycles after its own wait began, and a later burst whose address was accepted never fails before the burst that owns the beat. The first failed burst of a job is the one that failed first, and of bursts that fail in the same cycle the one whose address was issued first. A burst fails with its error response in the cycle after the response handshake, and with a timeout in the cycle its wait reaches ``TIMEOUT``. When a held W beat is the only fault, it is the burst that owns the beat.
 
 While the queue is halted, for any of the reasons in this section, the block fetches no descriptor, starts no job from its context and queues no new write. Writes that the write manager had already queued before the halt are still issued on the port. A job that started before the halt goes on with its reads and its equalization, and its writes wait for ``HALT_CLEAR``. After an unusable port, software is expected to reset the block together with the memory system, because the reserved IDs are freed only by their late responses.
 

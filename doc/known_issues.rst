@@ -370,5 +370,5 @@ Weaknesses
 - The fault map of a job with DFT-s-OFDM layers is written during retirement, before the transform pass ends, and only its status record waits for the pass.
 - Verilator compiles every process of the top-level testbench into one C++ coroutine, with the tasks and functions that it calls inlined. While one process ran every test, that coroutine had 361,000 lines and filled a 30 MB file, which took most of the 37 minutes of the build (``make perf``). The core and job-path tests now run in a process each, and the DFT-s-OFDM and precoder tests in one process per group, so the largest coroutine (``top_irq_race``) has about 70,000 lines. A test added to one of the two groups still grows the coroutine of its group.
 - With the test processes split, most of the build of the top-level testbench is the design itself. With coverage on and ``JOBS=2`` the build took 15.4 minutes, 23.7 CPU minutes, on this machine while other jobs kept it loaded (``make top-tb SIM=verilator JOBS=2`` with the Verilator flags of ``make coverage``). Without coverage it took 7.5 minutes, 11.7 CPU minutes (``make test-top_smoke SIM=verilator JOBS=2``, which builds the testbench and runs the smoke test). The largest generated file is now 7.9 MB, the coverage set-up of the design, against 30 MB before. The files of the test processes compile without optimization (``dv/tb/kt_tb_opt.mk``), which saves about 5 CPU minutes, while the design's files keep ``-Os`` and take most of the 23.7 CPU minutes. The 32 tests of that build took 684 s in all, against 649 s with the test processes at ``-Os`` in the coverage run, and ``top_random`` alone took 7% more CPU time.
-- The write manager orders a job's write errors by the cycle in which each burst failed. A timeout fails its burst in the cycle that its wait reaches ``TIMEOUT``, but an error response fails its burst one cycle after its handshake, once it has passed the manager's response register. A timeout in the cycle after an error response of the same job therefore ties with it and goes first when its burst was issued first, and a timeout in the cycle of the handshake goes first in any case. ``doc/interface.rst`` does not say in which cycle an error response fails its burst. The failure times of ``dma_wr`` and of ``kt_dma_wr_chk`` count the response one cycle after its handshake as well, so neither would flag this case, and no test has been run against the handshake cycle.
+- The write manager orders a job's write errors by the cycle in which each burst failed, and ``doc/interface.rst`` places an error response's failure in the cycle after its handshake, where the response has passed the manager's response register. A timeout in the cycle after an error response of the same job therefore ties with it and goes first when its burst was issued first. ``dma_wr`` and ``kt_dma_wr_chk`` count failure times by that rule, and no test places a timeout in that cycle on purpose.
 - The transform pass and the small-matrix engine each end their output FIFO with the same discard of an aborted job's head beat (``kt_dfts_pass.sv`` and ``kt_sme.sv``). The two are kept apart, because the engine's copy shares its register block with the engine's occupancy count.
