@@ -38,7 +38,7 @@ Targets not met or not measured
 - Adaptive mode with every step promoted is to run no slower than exact mode. On the full carrier it takes 122,235 cycles alone against 121,680 (0.46% more) and 120,166 cycles per slot for two slots back to back against 119,613 (0.46% more), so ``make perf`` fails on both comparisons, and a 24-RB job takes 3.9% longer (``top_promotion_rate``, listed above). The other lines of ``make perf`` pass.
 - The ``make perf`` figures are from seed 1, on the RTL with the banked storage of the step engine. Each job's inputs are drawn when the job is built, after the earlier jobs have run, so a change of timing gives later jobs other channels, and the jobs of target 1 now promote 317 and 309 steps where they promoted 0 and 290 before. The exact jobs take the same cycles as before, and the 16-layer adaptive job, on the same inputs, 796 fewer. At seeds 2 and 3 full promotion is 1.18% slower and 0.09% faster than exact mode alone, and 0.14% and 0.37% slower in two slots, so the full-promotion comparison of ``make perf`` varies with the seed by more than the margin it tests.
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 102 ps to spare (``make synth``), but four units miss the clock on the unbuffered netlist, by up to 12,270 ps in the IDFT behind an inverter that drives 327 loads unbuffered. The full design has not been laid out. The section below gives the figures per unit.
-- No IDFT netlist is shown equivalent to its RTL. Split by unit on netlists synthesized alone, the output unit (``kt_idft_out``) is proved, and stages 0 and 3 ended undecided after 3,600 s and 2,700 s of wall time on a loaded machine, with a finding of a read past the end of a 42-entry table (``kt_idft_stage.sv``). Stages 1 and 2 were not run. The routed packer, scheduler and ingress are proved equal to their RTL only where the RTL is defined, and their full proofs ended without an answer after 2,638 s, 1,200 s and 1,500 s (section "Layout of the units").
+- No netlist of the whole IDFT is proved equal to its RTL. Split into parts synthesized alone, each of its four stages, its output unit and its frame buffers is proved equal to the RTL wherever the RTL is defined (``make eqcheck EQ_UNIT=kt_idft_stage EQ_F=syn/kt_idft_flat.f EQ_PARAMS=STAGE=n EQ_GOLDEN_X=dont_care``, and ``EQ_UNIT=kt_idft_out`` and ``kt_idft_banks`` alike), and the logic around them with the full claim and those parts as black boxes (``EQ_UNIT=kt_idft_flat EQ_BOXES="kt_idft_stage kt_idft_out" EQ_RESET="rst_n: 0"``). Two unknown values of the references keep the parts from the full claim. The RAM wrapper reads past the 26th row of a bank of 128-word macros (``kt_ram_sp.sv``), which a stage never reaches and the output unit reaches only for a length index that its checker refuses. The stage's rounding takes its half bit by an index that passes the 46-bit sum for a shift of 0 or 47 and up, where every shift in use lies between 19 and 28. Taking the half bit by a shift removes that read, and padding the wrapper's row select to 32 rows removes the other, and with both the four stages and the output unit pass the full claim on a copy of the tree. Neither change is made, because both change the netlists of laid-out units. With the full claim on the RTL as it stands, stage 0 ended undecided after 910 s and the output unit after 1,747 s. The routed packer, scheduler and ingress are proved equal to their RTL only where the RTL is defined, and their full proofs ended without an answer after 2,638 s, 1,200 s and 1,500 s (section "Layout of the units").
 - Unit layouts (``make pnr``) are not complete. Every unit but the small-matrix engine, twelve in all, routes on the RTL of this release with no rule error and no negative setup or hold slack at either corner. The small-matrix engine is placed but misses hold after its clock tree and has no routed layout (section "Layout of the units"). Five routed netlists are proved equal to their RTL on the current RTL (the demapper lane, the registers with the job queue, the write and read managers, and the precoder), and the packer, the scheduler and the ingress only where their RTL is defined. The synthesized netlist of the top with the Gram array at 64 lanes passes the X-start check and ``top_smoke`` (``make netlist-xstart``, ``make netlist-test``). It is synthesized with every module kept, because the flat synthesis ran out of memory at 13.3 GB. The section "Layout of the units" below gives the figures.
 
 Coverage and mutants
@@ -267,7 +267,7 @@ The packer, the scheduler and the ingress are proved only where their RTL is def
 - The scheduler's reference reads unknown values past the 15 rows of its window banks, past the end of the reader list of the window read ports and past the single row of the step rows FIFO. They have not been followed further.
 - The layout wrapper of the ingress (``syn/kt_ingress_flat.sv``) left ``upper`` of its tile link undriven, so an earlier layout and proof did not cover the second half of a two-bank tile. The wrapper now drives it from a port of its own, and the ingress was laid out again (the row above). Its routed netlist passes with unknown values as don't care (11,533 compare points, under 5 minutes), and with the full claim the proof ended without an answer when its wall budget of 1,500 s ran out beside a ``.ci/run``. Its reference reads unknown values from the read data of its 12 channel and sample banks, from ``chan0_tile`` and ``smp0_tile``, and at six reads past the end of an array in the ingress, which have not been traced.
 
-The routed netlists of the Cholesky core, the Gram array, the IDFT, the transform pass and the small-matrix engine have not been checked.
+The routed netlists of the Cholesky core, the Gram array, the IDFT, the transform pass and the small-matrix engine have not been checked. The IDFT's parts are checked on netlists synthesized alone ("Targets not met or not measured").
 
 ``make netlist`` synthesizes the default build with the Gram array at 64 lanes, the smallest that it accepts, with every module kept with its own ports: 4,833,789 cells, 810,948 registers and 1.03 mm^2, in 16.8 minutes and 5.2 GB. ``make netlist-xstart`` starts that netlist from unknown state, and every control output is known through reset and the 80 cycles checked (49 s, 7.4 GB). ``make netlist-test`` runs ``top_smoke`` on it, bit-exact at the ports in 1,169 cycles as on the RTL (149 s, 8.4 GB, about 12 cycles per second). Their limits:
 
@@ -317,7 +317,7 @@ Weaknesses
   - Block-floating-point headroom gathered per pass instead of per stage buffer, and checkers rewritten for one shared engine.
 - The IDFT has 178 multiplier groups, 48 in each of the first three stages and 32 in the last, and its largest partial products are 24 x 11 bits (low part of a lane product) and 23 x 12 bits (low part of the twiddle product). A stage has as many butterfly lanes as its largest radix (10, 10, 10 and 6), and a transform whose radix at that stage is smaller leaves the other lanes idle.
 - A 43-bit IDFT bank is tiled with 26 macros of 128 x 64 bits, the least area that the macro set offers, so the IDFT holds 260 RAM macros and a 26-to-1 read select per bank. A 43-bit macro of 2,048 or 4,096 words would take two or one per bank.
-- The IDFT is in ``kt_mud.f`` inside the transform pass, and ``make elab`` passes with it. ``make lint`` also lints it on its own (``lint-idft``). Each stage and the output buffer synthesized alone meet 3,125 ps by the synthesis estimate (11 to 296 ps to spare), and their netlists meet it from every register and RAM macro with +58.9 ps or more (``make synth`` and ``make synth-paths`` on each, listed in ``doc/design.rst``). The whole 23-bit unit is timed with the paths between its stages in its layout (``kt_idft_flat``, below), which meets both corners, and in the full-size ``make synth``, where its unbuffered netlist misses by 12,270 ps behind one inverter with 327 loads (section "Setup slack of the synthesized netlist"). The equivalence check was made on the 21-bit RTL and ended inconclusive when its budget ran out after 41 minutes, so no IDFT netlist is shown equivalent.
+- The IDFT is in ``kt_mud.f`` inside the transform pass, and ``make elab`` passes with it. ``make lint`` also lints it on its own (``lint-idft``). Each stage and the output buffer synthesized alone meet 3,125 ps by the synthesis estimate (11 to 296 ps to spare), and their netlists meet it from every register and RAM macro with +58.9 ps or more (``make synth`` and ``make synth-paths`` on each, listed in ``doc/design.rst``). The whole 23-bit unit is timed with the paths between its stages in its layout (``kt_idft_flat``, below), which meets both corners, and in the full-size ``make synth``, where its unbuffered netlist misses by 12,270 ps behind one inverter with 327 loads (section "Setup slack of the synthesized netlist"). Its parts are proved equal to their RTL only where the RTL is defined, and only on netlists synthesized alone ("Targets not met or not measured").
 - The IDFT's timing rests on register copies that carry the ``keep`` attribute. A flow that ignores the attribute merges the copies into registers of high fanout, and the unit then misses the clock again. The copies cost about 3,100 registers and 2% of the unit's area.
 - The IDFT's slack is small against the spread of synthesis results, because the synthesis tool trades spare time for area across the whole unit. With 21-bit values, widening the butterfly hold registers alone moved the worst slack of a path in the output buffer, which that change does not touch, from 143.0 to 96.5 ps, and the worst netlist slack of the last stage moved between -36.5 and +96.1 ps with changes of the lane product split alone. With 23-bit values the twiddle product is split at twiddle bit 11 and summed in a step of its own, and the lane sums take two steps, so each stage is two cycles longer (fill latency 16,295 cycles, still one point per cycle).
 - Synthesis of the IDFT reports six nets that drive many register inputs, the largest 370 of them, and leaves their buffers to layout.
