@@ -566,6 +566,7 @@ module kt_tb_top #(
 `include "kt_tb_tests_dfts.svh"
 `include "kt_tb_tests_prec.svh"
 `include "kt_tb_tests_faults.svh"
+`include "kt_tb_tests_abort.svh"
 
   // TEST PROCESSES
   // Tests run in processes of their own, one per test or per group, because Verilator compiles
