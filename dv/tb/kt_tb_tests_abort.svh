@@ -341,12 +341,15 @@
     abort_wide_phase(16, 1, 3, 1, 15, 23, 1, -1, 0);
     abort_wide_phase(17, 1, 3, 1, 7, 23, 3, 0, 1);
 
-    // an earlier read held until a later RB waits between its halves
+    // an earlier read held until a later RB waits between its halves, then a timeout and an early
+    // RLAST in the same state
     abort_wide_phase(18, 1, 0, 0, 15, 23, 1, -2, 0);
     abort_wide_phase(19, 1, 1, 0, 8, 12, 2, -2, 0, 1);
     abort_wide_phase(20, 1, 2, 0, 15, 0, 1, -2, 1, 1);
     abort_wide_phase(21, 0, 1, 0, 11, 23, 1, -2, 0);
     abort_wide_phase(22, 1, 1, 1, 9, 5, 1, -2, 0, 1);
+    abort_wide_phase(23, 1, 1, 0, 15, 23, 3, 0, 0);
+    abort_wide_phase(24, 1, 2, 0, 14, 20, 4, -2, 0);
 
     $display("[tb] abort sweep: %0d points before any channel line landed, %0d before the second half of a requested RB was requested, %0d between the landed first half of an RB and its second half, %0d with a second half partly landed, %0d after LLR writes began, %0d with the last RB's first half landed",
              wide_none_landed, wide_first_only, wide_between_halves, wide_upper_open, wide_llr_started, wide_last_rb);
