@@ -41,7 +41,6 @@ module kt_pack_drain
   localparam int RunDepth = 2;
   localparam int DataDepth = 4;
   localparam int DataCountW = $clog2(DataDepth + 1);
-  localparam int WideGranules = PackGranules + PackVecGranules;
 
   typedef struct packed {
     logic [KtTagW-1:0]        tag;
@@ -357,21 +356,10 @@ module kt_pack_drain
   // COMPACTION
   // Subcarrier 4 c + j of the run comes from lane bank (j + layer) mod 4.
   logic [Lanes-1:0][PackWordW-1:0] re_words;
-  logic [PackVecGranules*PackGranuleW-1:0] packed_bytes;
 
   always_comb begin
     for (int j = 0; j < Lanes; j++) begin
       re_words[j] = bank_rdata[r1_half][2'(j)+r1_rotate];
-    end
-    packed_bytes = '0;
-    for (int mod = 0; mod < 4; mod++) begin
-      if (int'(r1_mod) == mod) begin
-        for (int j = 0; j < Lanes; j++) begin
-          for (int byte_index = 0; byte_index < 2 * (mod + 1); byte_index++) begin
-            packed_bytes[8*(2*(mod+1)*j+byte_index)+:8] = re_words[j][8*byte_index+:8];
-          end
-        end
-      end
     end
   end
 
@@ -397,39 +385,30 @@ module kt_pack_drain
       r2_last <= r1_last;
       r2_granule <= r1_granule;
       r2_count <= 3'(r1_mod) + 3'd1;
-      r2_vec <= packed_bytes;
+      r2_vec <= kt_pack_compact(r1_mod, re_words);
     end
   end
 
   // LINE ASSEMBLY
-  logic  [PackGranules-1:0][PackGranuleW-1:0] line_q;
-  logic  [PackGranules-1:0]                   mask_q;
-  logic  [             2:0]                   pos_q;
+  logic           [PackGranules-1:0][PackGranuleW-1:0] line_q;
+  logic           [PackGranules-1:0]                   mask_q;
+  logic           [             2:0]                   pos_q;
 
-  logic  [PackGranules-1:0][PackGranuleW-1:0] cur_line;
-  logic  [PackGranules-1:0]                   cur_mask;
-  logic  [             2:0]                   cur_pos;
-  logic  [WideGranules-1:0][PackGranuleW-1:0] wide;
-  logic  [WideGranules-1:0]                   wide_mask;
-  logic  [             3:0]                   fill;
-  logic                                       emit;
-  beat_t                                      emit_beat;
-  logic  [PackGranules-1:0][PackGranuleW-1:0] next_line;
-  logic  [PackGranules-1:0]                   next_mask;
-  logic  [             2:0]                   next_pos;
+  logic           [PackGranules-1:0][PackGranuleW-1:0] cur_line;
+  logic           [PackGranules-1:0]                   cur_mask;
+  logic           [             2:0]                   cur_pos;
+  kt_pack_merge_t                                      merge;
+  logic                                                emit;
+  beat_t                                               emit_beat;
+  logic           [PackGranules-1:0][PackGranuleW-1:0] next_line;
+  logic           [PackGranules-1:0]                   next_mask;
+  logic           [             2:0]                   next_pos;
 
   always_comb begin
     cur_line = r2_first ? '0 : line_q;
     cur_mask = r2_first ? '0 : mask_q;
     cur_pos = r2_first ? r2_granule : pos_q;
-    fill = 4'(cur_pos) + 4'(r2_count);
-
-    for (int granule = 0; granule < WideGranules; granule++) begin
-      logic [3:0] index;
-      index = 4'(granule) - 4'(cur_pos);
-      wide[granule] = r2_vec[index[1:0]];
-      wide_mask[granule] = (4'(granule) >= 4'(cur_pos)) && (index < 4'(r2_count));
-    end
+    merge = kt_pack_merge(cur_line, cur_mask, cur_pos, r2_vec, r2_count);
 
     emit = 1'b0;
     emit_beat = '0;
@@ -441,24 +420,18 @@ module kt_pack_drain
       emit_beat = '{data: cur_line, granules: cur_mask, last: 1'b1};
       next_mask = '0;
     end else begin
-      for (int granule = 0; granule < PackGranules; granule++) begin
-        if (wide_mask[granule]) next_line[granule] = wide[granule];
-      end
-      next_mask = cur_mask | wide_mask[PackGranules-1:0];
-      next_pos  = fill[2:0];
-      if (fill >= 4'(PackGranules)) begin
+      next_line = merge.line;
+      next_mask = merge.mask;
+      next_pos  = merge.fill[2:0];
+      if (merge.fill >= 4'(PackGranules)) begin
         emit = 1'b1;
         emit_beat = '{
-            data: next_line,
-            granules: next_mask,
-            last: r2_last && (fill == 4'(PackGranules))
+            data: merge.line,
+            granules: merge.mask,
+            last: r2_last && (merge.fill == 4'(PackGranules))
         };
-        next_line = '0;
-        next_mask = '0;
-        for (int granule = 0; granule < PackVecGranules; granule++) begin
-          next_line[granule] = wide[PackGranules+granule];
-          next_mask[granule] = wide_mask[PackGranules+granule];
-        end
+        next_line = merge.spill_line;
+        next_mask = merge.spill_mask;
       end
     end
   end

@@ -35,24 +35,6 @@ module kt_pack_pass
 );
 
   localparam int Lanes = KtLanesPerBeat;
-  localparam int WideGranules = PackGranules + PackVecGranules;
-
-  // COMPACTION
-  // Time point n + j of the beat takes bytes Qm j to Qm j + Qm - 1 of the vector.
-  logic [PackVecGranules*PackGranuleW-1:0] packed_bytes;
-
-  always_comb begin
-    packed_bytes = '0;
-    for (int mod = 0; mod < 4; mod++) begin
-      if (int'(beat.modulation) == mod) begin
-        for (int j = 0; j < Lanes; j++) begin
-          for (int byte_index = 0; byte_index < 2 * (mod + 1); byte_index++) begin
-            packed_bytes[8*(2*(mod+1)*j+byte_index)+:8] = beat.llr[j][8*byte_index+:8];
-          end
-        end
-      end
-    end
-  end
 
   // STAGE 1
   // The layer offset l LLR_STRIDE is a 4 x 32 product. It is formed here as two
@@ -101,7 +83,7 @@ module kt_pack_pass
       p1_end   <= beat_end;
       p1_last  <= beat.job_last;
       p1_count <= 3'(beat.modulation) + 3'd1;
-      p1_vec   <= packed_bytes;
+      p1_vec   <= kt_pack_compact(beat.modulation, beat.llr);
       if (beat_start) begin
         p1_offset_low  <= offset_low;
         p1_offset_high <= offset_high;
@@ -110,46 +92,24 @@ module kt_pack_pass
   end
 
   // STAGE 2, LINE ASSEMBLY
-  logic [PackGranules-1:0][PackGranuleW-1:0] line_q;
-  logic [PackGranules-1:0]                   mask_q;
-  logic [             2:0]                   pos_q;
-  logic [     KtAddrW-1:0]                   addr_q;
-  logic                                      first_q;  // next line opens the layer
+  logic           [PackGranules-1:0][PackGranuleW-1:0] line_q;
+  logic           [PackGranules-1:0]                   mask_q;
+  logic           [             2:0]                   pos_q;
+  logic           [     KtAddrW-1:0]                   addr_q;
+  logic                                                first_q;  // next line opens the layer
 
-  logic [PackGranules-1:0][PackGranuleW-1:0] cur_line;
-  logic [PackGranules-1:0]                   cur_mask;
-  logic [             2:0]                   cur_pos;
-  logic                                      cur_first;
-  logic [WideGranules-1:0][PackGranuleW-1:0] wide;
-  logic [WideGranules-1:0]                   wide_mask;
-  logic [             3:0]                   fill;
-  logic                                      emit;
-  logic [PackGranules-1:0][PackGranuleW-1:0] next_line;
-  logic [PackGranules-1:0]                   next_mask;
-  logic                                      line_ready;
+  logic                                                cur_first;
+  kt_pack_merge_t                                      merge;
+  logic                                                emit;
+  logic                                                line_ready;
 
   always_comb begin
-    cur_line = p1_start ? '0 : line_q;
-    cur_mask = p1_start ? '0 : mask_q;
-    cur_pos = p1_start ? '0 : pos_q;
     cur_first = p1_start || first_q;
-    fill = 4'(cur_pos) + 4'(p1_count);
-
-    for (int granule = 0; granule < WideGranules; granule++) begin
-      logic [3:0] index;
-      index = 4'(granule) - 4'(cur_pos);
-      wide[granule] = p1_vec[index[1:0]];
-      wide_mask[granule] = (4'(granule) >= 4'(cur_pos)) && (index < 4'(p1_count));
-    end
-
-    next_line = cur_line;
-    next_mask = cur_mask | wide_mask[PackGranules-1:0];
-    for (int granule = 0; granule < PackGranules; granule++) begin
-      if (wide_mask[granule]) next_line[granule] = wide[granule];
-    end
+    merge = kt_pack_merge(p1_start ? '0 : line_q, p1_start ? '0 : mask_q, p1_start ? '0 : pos_q,
+                          p1_vec, p1_count);
 
     // A layer holds 18 N Qm granules, so its last line ends at granule 4 or 8.
-    emit = (fill >= 4'(PackGranules)) || p1_end;
+    emit = (merge.fill >= 4'(PackGranules)) || p1_end;
   end
 
   assign p1_ready = !p1_valid || !emit || line_ready;
@@ -160,14 +120,12 @@ module kt_pack_pass
       pos_q   <= '0;
       first_q <= 1'b0;
     end else if (p1_valid && p1_ready) begin
-      pos_q <= fill[2:0];
+      pos_q <= merge.fill[2:0];
       if (emit) begin
-        for (int granule = 0; granule < PackGranules; granule++) begin
-          mask_q[granule] <= (granule < PackVecGranules) ? wide_mask[PackGranules+granule] : 1'b0;
-        end
+        mask_q  <= merge.spill_mask;
         first_q <= 1'b0;
       end else begin
-        mask_q  <= next_mask;
+        mask_q  <= merge.mask;
         first_q <= cur_first;
       end
     end
@@ -175,14 +133,7 @@ module kt_pack_pass
 
   always_ff @(posedge clk) begin
     if (p1_valid && p1_ready) begin
-      if (emit) begin
-        line_q <= '0;
-        for (int granule = 0; granule < PackVecGranules; granule++) begin
-          line_q[granule] <= wide[PackGranules+granule];
-        end
-      end else begin
-        line_q <= next_line;
-      end
+      line_q <= emit ? merge.spill_line : merge.line;
     end
   end
 
@@ -221,8 +172,8 @@ module kt_pack_pass
       .in_ready     (line_ready),
       .in_tag       (p1_tag),
       .in_addr      (line_addr),
-      .in_data      (next_line),
-      .in_granules  (next_mask),
+      .in_data      (merge.line),
+      .in_granules  (merge.mask),
       .in_first     (first_q),
       .in_final     (p1_end),
       .in_mark      (1'b0),

@@ -44,6 +44,15 @@ package kt_pack_pkg;
     logic [KtLanesPerBeat-1:0][PackWordW-1:0] llr;
   } kt_pack_pass_beat_t;
 
+  // one vector merged into a partial line
+  typedef struct packed {
+    logic [3:0]                                fill;        // granules held after the merge
+    logic [PackGranules-1:0][PackGranuleW-1:0] line;
+    logic [PackGranules-1:0]                   mask;
+    logic [PackGranules-1:0][PackGranuleW-1:0] spill_line;  // granules past the line end
+    logic [PackGranules-1:0]                   spill_mask;
+  } kt_pack_merge_t;
+
   // layers below U
   function automatic logic [KtMaxLayers-1:0] kt_layer_mask(input logic [4:0] layers);
     return KtMaxLayers'((17'd1 << layers) - 17'd1);
@@ -78,6 +87,59 @@ package kt_pack_pkg;
     geom.quad_words = PackBankAddrW'({rbs, 3'b000}) + PackBankAddrW'({rbs, 2'b00});
     geom.beats = 3'((layers + 5'd3) >> 2);
     return geom;
+  endfunction
+
+  // BYTE COMPACTION
+  // RE j of the vector takes bytes Qm j to Qm j + Qm - 1.
+  function automatic logic [PackVecGranules*PackGranuleW-1:0] kt_pack_compact(
+      input kt_mod_e modulation, input logic [KtLanesPerBeat-1:0][PackWordW-1:0] words);
+    logic [PackVecGranules*PackGranuleW-1:0] packed_bytes;
+    packed_bytes = '0;
+    for (int mod = 0; mod < 4; mod++) begin
+      if (int'(modulation) == mod) begin
+        for (int j = 0; j < KtLanesPerBeat; j++) begin
+          for (int byte_index = 0; byte_index < 2 * (mod + 1); byte_index++) begin
+            packed_bytes[8*(2*(mod+1)*j+byte_index)+:8] = words[j][8*byte_index+:8];
+          end
+        end
+      end
+    end
+    return packed_bytes;
+  endfunction
+
+  // LINE ASSEMBLY
+  // The vector's count granules are placed from granule pos on, and those past
+  // the end of the line are returned at the bottom of the spill line.
+  function automatic kt_pack_merge_t kt_pack_merge(
+      input logic [PackGranules-1:0][PackGranuleW-1:0] line, input logic [PackGranules-1:0] mask,
+      input logic [2:0] pos, input logic [PackVecGranules-1:0][PackGranuleW-1:0] vec,
+      input logic [2:0] count);
+    localparam int WideGranules = PackGranules + PackVecGranules;
+    kt_pack_merge_t merge;
+    logic [WideGranules-1:0][PackGranuleW-1:0] wide;
+    logic [WideGranules-1:0] wide_mask;
+    logic [3:0] index;
+
+    for (int granule = 0; granule < WideGranules; granule++) begin
+      index = 4'(granule) - 4'(pos);
+      wide[granule] = vec[index[1:0]];
+      wide_mask[granule] = (4'(granule) >= 4'(pos)) && (index < 4'(count));
+    end
+
+    merge.fill = 4'(pos) + 4'(count);
+    merge.line = line;
+    merge.mask = mask | wide_mask[PackGranules-1:0];
+    for (int granule = 0; granule < PackGranules; granule++) begin
+      if (wide_mask[granule]) merge.line[granule] = wide[granule];
+    end
+
+    merge.spill_line = '0;
+    merge.spill_mask = '0;
+    for (int granule = 0; granule < PackVecGranules; granule++) begin
+      merge.spill_line[granule] = wide[PackGranules+granule];
+      merge.spill_mask[granule] = wide_mask[PackGranules+granule];
+    end
+    return merge;
   endfunction
 
 endpackage
