@@ -13,11 +13,12 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --top kt_fv_rd_arb kt_pkg.sv kt_rd_if.sv kt_rd_arb.sv kt_fv_rd_arb.sv
+read_slang --top kt_fv_rd_arb kt_pkg.sv kt_rd_if.sv kt_grant.sv kt_rd_arb.sv kt_fv_rd_arb.sv
 prep -top kt_fv_rd_arb
 
 [files]
 ../../rtl/pkg/kt_pkg.sv
 ../../rtl/pkg/kt_rd_if.sv
+../../rtl/common/kt_grant.sv
 ../../rtl/dma/kt_rd_arb.sv
 kt_fv_rd_arb.sv

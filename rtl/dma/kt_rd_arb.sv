@@ -9,37 +9,18 @@ module kt_rd_arb #(
           kt_rd_if.client  merged
 );
 
-  logic prefer_second;
-  logic held;  // a request is on the merged link and not yet accepted
-  logic held_second;
   logic pick_second;
-  logic taken;
 
-  // GRANT
-  // A request that is not yet accepted keeps the grant, so the merged payload stays stable.
-  always_comb begin
-    if (held) begin
-      pick_second = held_second;
-    end else begin
-      pick_second = second.req_valid && (!first.req_valid || (prefer_second && !FirstPriority));
-    end
-  end
-
-  assign taken = merged.req_valid && merged.req_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      prefer_second <= 1'b0;
-      held <= 1'b0;
-      held_second <= 1'b0;
-    end else begin
-      if (taken) begin
-        prefer_second <= !pick_second;
-      end
-      held <= merged.req_valid && !merged.req_ready;
-      held_second <= pick_second;
-    end
-  end
+  kt_grant #(
+      .FirstPriority(FirstPriority)
+  ) u_grant (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (first.req_valid),
+      .second_valid(second.req_valid),
+      .merged_ready(merged.req_ready),
+      .pick_second (pick_second)
+  );
 
   // REQUEST MUX
   assign merged.req_valid = pick_second ? second.req_valid : first.req_valid;

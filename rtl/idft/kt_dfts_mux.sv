@@ -7,23 +7,19 @@ module kt_dfts_mux (
           kt_re_if.src out
 );
 
-  logic held;  // a beat is on the output and not yet taken
-  logic held_sme;
   logic pick_sme;
 
-  // GRANT
-  // An offered beat keeps the grant until it is taken, so the output stays stable.
-  assign pick_sme = held ? held_sme : (sme.valid && !pass.valid);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held <= 1'b0;
-      held_sme <= 1'b0;
-    end else begin
-      held <= out.valid && !out.ready;
-      held_sme <= pick_sme;
-    end
-  end
+  // Transform beats go first whenever both wait.
+  kt_grant #(
+      .FirstPriority(1'b1)
+  ) u_grant (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .first_valid (pass.valid),
+      .second_valid(sme.valid),
+      .merged_ready(out.ready),
+      .pick_second (pick_sme)
+  );
 
   // BEAT MUX
   assign out.valid     = pick_sme ? sme.valid : pass.valid;
