@@ -336,6 +336,8 @@ Weaknesses
 - The Verilator release in use keeps the first of two nonblocking writes to one variable that a suspended process makes in one time step. A testbench driver must therefore write each signal at most once per time step. The task-based drivers of the unit and top-level testbenches were searched by a script for a write after the last wait of a task, and the callers of the seven tasks it found were read. Only ``dfts_pass`` wrote twice, and it is fixed.
 - ``top_precoder_backpressure``, ``top_precoder_abort`` and ``top_dfts_backpressure`` stop the write port far longer than the 10% of withheld ready that the cycle bound assumes. Every cycle in which the port stood still after a job's count had started is added to that job's bound, so these tests check the bound of the specification plus the stopped time.
 - ``top_precoder_abort`` places the abort of its two SLVERR kinds from the ports: the failing burst is released only once the write port has stopped and every channel beat of the job's earlier RBs has arrived, and the test fails when those conditions are not met. The timeout kind cannot be placed this way, because its abort comes ``TIMEOUT`` cycles after the address, so it is only checked against the same conditions.
+- The case tests (``top_corners``, ``top_accuracy``, ``top_accuracy_modes``, ``top_bound``, ``top_boundary_step``, ``top_review_modes``, ``top_llr_order``, ``top_dfts_faded`` and ``top_precoder_conjugate``) take their inputs from ``dv/py/kt_case.py`` with the fixed seed of each case, so ``SEED`` changes only the memory timing and the random start state of these runs, not their data.
+- In ``top_precoder`` at ``SEED=3`` the first job (32 antennas, 16 layers, 4 RBs) took 16,609 cycles against its cycle bound of 17,408 (95.4%), the closest any job came to its bound in a sweep of the top-level tests at seeds 2 and 3. A short 16-layer job with more write backpressure could exceed the bound.
 - ``top_abort_wide`` places each timeout abort at the failing burst's address handshake plus ``TIMEOUT`` rather than observing it, and its check on reads of the aborted job fails only on reads after the job's status record, because the specification bounds no earlier ones. A late ``RLAST`` is not among its kinds of failure. ``top_rlast`` and the unit test ``dma_rd`` plant one, on jobs and bursts of their own.
 - In the read timeout phases of ``top_precoder_abort`` the write port stops in pieces of 3,000 cycles with 16 open cycles between them, because a write wait of ``TIMEOUT`` (4,000) cycles ends the job ahead with ``WRITE_ERROR``. The test relies on the open cycles restarting the block's write wait timers, as the rule of no beat for ``TIMEOUT`` cycles implies. The test takes the abort to fall ``TIMEOUT`` cycles after the failing burst's address handshake and fails when that cycle is not a stopped one. At seed 4 it fell one cycle into the 16 open cycles after the second piece, so the test fails there on its own precondition, while the job ended ``ABORTED`` with detail 3 and every other job was bit-exact. The chance is about 16 in 3,016 per timeout phase. ``make test`` runs seed 1, where it passes.
 - The scratch fence monitor counts a scratch write burst as answered once its address is ``TIMEOUT`` cycles old, while the block times the response from the burst's last data beat. A scratch read issued in between is not reported.
