@@ -38,7 +38,7 @@ Targets not met or not measured
 - Adaptive mode with every step promoted is to run no slower than exact mode. On the full carrier it takes 122,235 cycles alone against 121,680 (0.46% more) and 120,166 cycles per slot for two slots back to back against 119,613 (0.46% more), so ``make perf`` fails on both comparisons, and a 24-RB job takes 3.9% longer (``top_promotion_rate``, listed above). The other lines of ``make perf`` pass.
 - The ``make perf`` figures are from seed 1, on the RTL with the banked storage of the step engine. Each job's inputs are drawn when the job is built, after the earlier jobs have run, so a change of timing gives later jobs other channels, and the jobs of target 1 now promote 317 and 309 steps where they promoted 0 and 290 before. The exact jobs take the same cycles as before, and the 16-layer adaptive job, on the same inputs, 796 fewer. At seeds 2 and 3 full promotion is 1.18% slower and 0.09% faster than exact mode alone, and 0.14% and 0.37% slower in two slots, so the full-promotion comparison of ``make perf`` varies with the seed by more than the margin it tests.
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 102 ps to spare (``make synth``), but four units miss the clock on the unbuffered netlist, by up to 12,270 ps in the IDFT behind an inverter that drives 327 loads unbuffered. The full design has not been laid out. The section below gives the figures per unit.
-- No IDFT netlist is shown equivalent to its RTL. Split by unit on netlists synthesized alone, the output unit (``kt_idft_out``) is proved, and stages 0 and 3 ended undecided after 3,600 s and 2,700 s of wall time on a loaded machine, with a finding of a read past the end of a 42-entry table (``kt_idft_stage.sv``). Stages 1 and 2 were not run. The routed packer, scheduler and ingress are proved equal to their RTL only where the RTL is defined, and their full proofs ended without an answer after 2,981 s, 1,200 s and 1,500 s (section "Layout of the units").
+- No netlist of the whole IDFT is proved equal to its RTL. Split into parts synthesized alone, each of its four stages, its output unit and its frame buffers is proved equal to the RTL wherever the RTL is defined (``make eqcheck EQ_UNIT=kt_idft_stage EQ_F=syn/kt_idft_flat.f EQ_PARAMS=STAGE=n EQ_GOLDEN_X=dont_care``, and ``EQ_UNIT=kt_idft_out`` and ``kt_idft_banks`` alike), and the logic around them with the full claim and those parts as black boxes (``EQ_UNIT=kt_idft_flat EQ_BOXES="kt_idft_stage kt_idft_out" EQ_RESET="rst_n: 0"``). Two unknown values of the references keep the parts from the full claim. The RAM wrapper reads past the 26th row of a bank of 128-word macros (``kt_ram_sp.sv``), which a stage never reaches and the output unit reaches only for a length index that its checker refuses. The stage's rounding takes its half bit by an index that passes the 46-bit sum for a shift of 0 or 47 and up, where every shift in use lies between 19 and 28. Taking the half bit by a shift removes that read, and padding the wrapper's row select to 32 rows removes the other, and with both the four stages and the output unit pass the full claim on a copy of the tree. Neither change is made, because both change the netlists of laid-out units. With the full claim on the RTL as it stands, stage 0 ended undecided after 910 s and the output unit after 1,747 s. The routed packer, scheduler and ingress are proved equal to their RTL only where the RTL is defined, and their full proofs ended without an answer after 2,638 s, 1,200 s and 1,500 s (section "Layout of the units").
 - Unit layouts (``make pnr``) are not complete. Every unit but the small-matrix engine, twelve in all, routes on the RTL of this release with no rule error and no negative setup or hold slack at either corner. The small-matrix engine is placed but misses hold after its clock tree and has no routed layout (section "Layout of the units"). Five routed netlists are proved equal to their RTL on the current RTL (the demapper lane, the registers with the job queue, the write and read managers, and the precoder), and the packer, the scheduler and the ingress only where their RTL is defined. The synthesized netlist of the top with the Gram array at 64 lanes passes the X-start check and ``top_smoke`` (``make netlist-xstart``, ``make netlist-test``). It is synthesized with every module kept, because the flat synthesis ran out of memory at 13.3 GB. The section "Layout of the units" below gives the figures.
 
 Coverage and mutants
@@ -82,7 +82,7 @@ Three cover points were missed in the previous run, and each is now dealt with:
 
 Three survivors of the previous run are now killed. ``m01`` fails ``a_sum_token_issued`` in ``gram``, because a token left in the array's pipeline from its random start state leaves without having been issued. ``m03`` fails ``chol_fourstate``, which runs the ``chol_small`` configuration in the four-state simulator from reset alone. Its select reaches one bit past the context number and reads an unknown bit, which the random two-state start of the other Cholesky tests reads as zero. ``m26`` fails ``a_chan_read_in_tile`` in ``ingress``, because its extra read is for a layer pair past the tile.
 
-Rows ``m17`` and ``m22`` have left the table, because the Cholesky MAC lines that they changed were rewritten when the multiplier was split into three slices and the accumulation became carry-save. Rows ``m05``, ``m08`` and ``m15`` follow their lines into ``kt_sched_feed.sv``, where the split of the scheduler renamed the signals and kept the logic, and row ``m24`` follows its line into ``kt_dma_port_timeout``, so it plants its fault in the read and the write manager at once while only ``dma_rd`` runs against it. Row ``m02`` has left the table, because the occupancy line that it changed was replaced by one count per output side of the shared-array engine, and rows ``m41`` to ``m70`` were drawn for that engine by ``dv/mutants/draw.py`` before any run. When the step engine was split into modules and its matrices moved into RAM banks, rows ``m41``, ``m42``, ``m57``, ``m58``, ``m60`` and ``m61`` left the table with their lines, rows ``m49``, ``m51`` and ``m64`` followed their lines into ``kt_sme_step_out.sv``, and rows ``m71`` to ``m78`` were drawn from the new step modules before any run. Seven kills rest on checker assertions alone and not on output data: ``m01`` (``a_sum_token_issued``), ``m44`` (``a_test_for_busy_buffer``), ``m45`` (``a_norm_sum_from_group``) and ``m47`` (``a_pass_write_from_read``), whose spurious valid right after reset is overwritten before any request uses it, ``m26`` (``a_chan_read_in_tile``, because the extra read fills layers that the output sets to zero), ``m35`` (``a_write_has_source`` in the store checker, because the stray store writes seen in ``sched`` rewrite the same row) and ``m39`` (``a_core_choice``, because the reversed rotation still serves every request).
+Rows ``m17`` and ``m22`` have left the table, because the Cholesky MAC lines that they changed were rewritten when the multiplier was split into three slices and the accumulation became carry-save. Rows ``m05``, ``m08`` and ``m15`` follow their lines into ``kt_sched_feed.sv``, where the split of the scheduler renamed the signals and kept the logic, and row ``m24`` follows its line into ``kt_dma_port_timeout``, so it plants its fault in the read and the write manager at once while only ``dma_rd`` runs against it. Row ``m14`` follows its line into ``kt_grant.sv``, the grant that ``kt_rd_arb`` and ``kt_dfts_mux`` share, so it plants its fault in both while only ``dma_fetch`` runs against it. Row ``m02`` has left the table, because the occupancy line that it changed was replaced by one count per output side of the shared-array engine, and rows ``m41`` to ``m70`` were drawn for that engine by ``dv/mutants/draw.py`` before any run. When the step engine was split into modules and its matrices moved into RAM banks, rows ``m41``, ``m42``, ``m57``, ``m58``, ``m60`` and ``m61`` left the table with their lines, rows ``m49``, ``m51`` and ``m64`` followed their lines into ``kt_sme_step_out.sv``, and rows ``m71`` to ``m78`` were drawn from the new step modules before any run. Seven kills rest on checker assertions alone and not on output data: ``m01`` (``a_sum_token_issued``), ``m44`` (``a_test_for_busy_buffer``), ``m45`` (``a_norm_sum_from_group``) and ``m47`` (``a_pass_write_from_read``), whose spurious valid right after reset is overwritten before any request uses it, ``m26`` (``a_chan_read_in_tile``, because the extra read fills layers that the output sets to zero), ``m35`` (``a_write_has_source`` in the store checker, because the stray store writes seen in ``sched`` rewrite the same row) and ``m39`` (``a_core_choice``, because the reversed rotation still serves every request).
 
 Setup slack of the synthesized netlist
 --------------------------------------
@@ -114,7 +114,7 @@ Setup slack of the synthesized netlist
      - +700.1 ps or more
      -
 
-The misses are set by fan-out on unbuffered nets and by ripple chains that the estimate accepts, which layout buffers and resizes. The unit layouts below meet the clock at the slow corner with 171.9 ps or more on every routed unit, among them the IDFT (+334.2 ps), the scheduler (+938.8 ps) and the precoder (+665.2 ps). The full design has not been laid out. The previous full-size run, with the step engine beside the equalization engine and the 21-bit IDFT, gave 5.13 million cells, 32 ps of estimate margin and netlist misses of -77.9 ps in the precoder, -46.6 ps in the demapper, -32.2 ps in the IDFT and -2.7 ps in the Cholesky engine. The ten worst paths of this run were listed by ``make synth`` itself, and ``make synth-paths`` was not run on the full netlist.
+The misses are set by fan-out on unbuffered nets and by ripple chains that the estimate accepts, which layout buffers and resizes. The unit layouts below meet the clock at the slow corner with 10.7 ps or more on every routed unit, among them the IDFT (+334.2 ps), the scheduler (+938.8 ps) and the precoder (+665.2 ps). The full design has not been laid out. The previous full-size run, with the step engine beside the equalization engine and the 21-bit IDFT, gave 5.13 million cells, 32 ps of estimate margin and netlist misses of -77.9 ps in the precoder, -46.6 ps in the demapper, -32.2 ps in the IDFT and -2.7 ps in the Cholesky engine. The ten worst paths of this run were listed by ``make synth`` itself, and ``make synth-paths`` was not run on the full netlist.
 
 Each unit below was also synthesized alone, with the command in its row. Such a run has its own synthesis estimate, and the netlist figure is the worst slack of the unit timed with ideal clocks and unbuffered nets.
 
@@ -190,25 +190,25 @@ The rows of the demapper lane, the registers and job queue, the scheduler, the C
      - +485.6 / +1,272.8 ps, TNS 0 / 0
      - +28.4 / +19.7 ps, TNS 0 / 0
    * - ``kt_pack_flat``
-     - 88,862 (96)
-     - 98,104 nets, 0 open, 0 rule errors
-     - +171.9 / +1,341.3 ps, TNS 0 / 0
-     - +21.4 / +20.8 ps, TNS 0 / 0
+     - 87,899 (96)
+     - 97,140 nets, 0 open, 0 rule errors
+     - +10.7 / +1,305.4 ps, TNS 0 / 0
+     - +15.5 / +15.2 ps, TNS 0 / 0
    * - ``kt_dma_wr_flat``
-     - 14,455 (0)
-     - 15,148 nets, 0 open, 0 rule errors
-     - +1,901.6 / +2,175.4 ps, TNS 0 / 0
-     - +31.9 / +33.9 ps, TNS 0 / 0
+     - 14,636 (0)
+     - 15,329 nets, 0 open, 0 rule errors
+     - +1,852.5 / +2,164.9 ps, TNS 0 / 0
+     - +12.3 / +34.2 ps, TNS 0 / 0
    * - ``kt_dfts_pass_flat`` (with its IDFT)
      - 384,024 (283)
      - 448,209 nets, 0 open, 0 rule errors
      - +257.6 / +1,319.4 ps, TNS 0 / 0
      - +1.9 / +13.9 ps, TNS 0 / 0
    * - ``kt_dma_rd_flat`` (1,024-bit data)
-     - 18,618 (0)
-     - 19,768 nets, 0 open, 0 rule errors
-     - +1,835.6 / +2,150.9 ps, TNS 0 / 0
-     - +25.0 / +33.6 ps, TNS 0 / 0
+     - 19,417 (0)
+     - 20,567 nets, 0 open, 0 rule errors
+     - +1,796.2 / +2,123.4 ps, TNS 0 / 0
+     - +32.0 / +30.5 ps, TNS 0 / 0
    * - ``kt_ctl_flat`` (registers and job queue)
      - 28,566 (0)
      - 29,319 nets, 0 open, 0 rule errors
@@ -253,21 +253,21 @@ The packer misses hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a marg
 
 We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners, so the input hold check and the output setup check are pessimistic. The input setup check is optimistic by the spread of the insertion delay between the corners and across the unit's registers. The small-matrix engine counts its budgets from the arrival at its earliest register clock pin in each corner instead (``PORT_BUDGET_PER_CORNER=1`` in ``syn/kt_sme_flat.mk``), because its tree is about 235 ps slower at WC than at BC and every input would miss hold at WC by that much.
 
-The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST`` set to the routed ``6_final.v``, proves five routed units equal to their RTL. The read manager and the precoder were laid out again on the RTL of this release for the proof, and their layouts match the rows above figure for figure, as do those of the packer and the scheduler.
+The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST`` set to the routed ``6_final.v``, proves five routed units equal to their RTL. The precoder was laid out again on the RTL of this release for the proof, and its layout matches its row above figure for figure, as does that of the scheduler. The rows of the read and write managers and of the packer are the layouts whose netlists were checked.
 
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset.
 - ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles, on the RTL of this release. Its reference no longer holds an unknown constant, because the producer index is now written under one enable with a two-way data select.
-- ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, on the RTL of this release. Its reference holds unknown constants (finding ``x Const``) in ``split_valid``, ``split_addr``, ``split_beats`` and ``id_detail`` of the write manager and in the skid buffer. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The RTL was left as it is, because the same form stands in the skid buffer of every unit.
-- ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, in 8 s on its 1,179 output bits. Its reference holds unknown constants of the same form in the request split registers and in the error code and detail of each of the 16 IDs.
+- ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, in 10 s on its 720 output bits. The write manager was laid out again on the RTL of this release for the proof (the row above). Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the skid buffer, at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
+- ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The read manager was laid out again for the proof on the RTL of this release, which keeps a burst's ID after a final beat without ``RLAST`` (the row above). Its reference holds unknown constants of the same form in the request split registers and in the error code and detail of each of the 16 IDs.
 - ``EQ_UNIT=kt_precoder_flat``, with the same reset, in 208 s on its 540 output bits and the 5,892 pins of its 166 RAM macros. Its reference reads an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM. Every read sets the row register to 0, so only its power-up value can select the missing row.
 
-The packer, the scheduler and the ingress are proved only where their RTL is defined. With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer passes in 53 s (668 output bits, 7,872 macro pins), the routed scheduler in 94 s (3,613 output bits, 28,268 macro pins) and the routed ingress with 11,533 compare points. With the full claim the packer's proof ended without an answer after 2,981 s of a 3,600 s budget, with no relation found between its registers, the scheduler's after its budget of 1,200 s and the ingress's after 1,500 s. None of the three is signed off.
+The packer, the scheduler and the ingress are proved only where their RTL is defined. With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer passes in 85 s (668 output bits, 7,872 macro pins), the routed scheduler in 94 s (3,613 output bits, 28,268 macro pins) and the routed ingress with 11,533 compare points. With the full claim the packer's proof ended without an answer after 2,638 s of a 3,000 s budget (``EQ_BUDGET=3000``, 4,663 s of processor time at a load average of about 20), with no relation found between its registers and 382 registers of the reference without a partner, the scheduler's after its budget of 1,200 s and the ingress's after 1,500 s. None of the three is signed off.
 
-- The packer's reference reads an unknown value past the ninth row of each of its eight gather banks, which hold 1,152 words on nine macros of 128 words, and past the single row of the RAMs of its two line queues. The line queues take the read data only in the cycle after a read, so that value is never loaded. The gather banks are never read past their end for 1 to 16 layers, because a group holds at most 1,152 words per bank. With 0 or 17 to 31 layers in a context, which the descriptor check refuses but the packer's own ports allow, the drain's 4-bit layer index never reaches the last layer, the run loop of the group does not end, and the word address runs past the end of the bank, so the unknown value reaches the write data. This follows from reading the RTL and has not been simulated. It has not been shown to be what keeps the full proof open.
+- The packer's reference reads an unknown value past the ninth row of each of its eight gather banks, which hold 1,152 words on nine macros of 128 words, and past the single row of the RAMs of its two line queues. The line queues take the read data only in the cycle after a read, so that value is never loaded. The gather banks are never read past their end, because a group holds 1 to 16 layers and so at most 1,152 words per bank. A context of 17 to 31 layers is gathered as 16 layers and one of 0 layers has no group, which ``make test-pack`` drives and ``a_group_layers`` asserts. The reference still holds that read, because the 4-bit row register can select rows 9 to 15, so the proof has to show that no address reaches them, and on this RTL it still ended without an answer.
 - The scheduler's reference reads unknown values past the 15 rows of its window banks, past the end of the reader list of the window read ports and past the single row of the step rows FIFO. They have not been followed further.
 - The layout wrapper of the ingress (``syn/kt_ingress_flat.sv``) left ``upper`` of its tile link undriven, so an earlier layout and proof did not cover the second half of a two-bank tile. The wrapper now drives it from a port of its own, and the ingress was laid out again (the row above). Its routed netlist passes with unknown values as don't care (11,533 compare points, under 5 minutes), and with the full claim the proof ended without an answer when its wall budget of 1,500 s ran out beside a ``.ci/run``. Its reference reads unknown values from the read data of its 12 channel and sample banks, from ``chan0_tile`` and ``smp0_tile``, and at six reads past the end of an array in the ingress, which have not been traced.
 
-The routed netlists of the Cholesky core, the Gram array, the IDFT, the transform pass and the small-matrix engine have not been checked.
+The routed netlists of the Cholesky core, the Gram array, the IDFT, the transform pass and the small-matrix engine have not been checked. The IDFT's parts are checked on netlists synthesized alone ("Targets not met or not measured").
 
 ``make netlist`` synthesizes the default build with the Gram array at 64 lanes, the smallest that it accepts, with every module kept with its own ports: 4,833,789 cells, 810,948 registers and 1.03 mm^2, in 16.8 minutes and 5.2 GB. ``make netlist-xstart`` starts that netlist from unknown state, and every control output is known through reset and the 80 cycles checked (49 s, 7.4 GB). ``make netlist-test`` runs ``top_smoke`` on it, bit-exact at the ports in 1,169 cycles as on the RTL (149 s, 8.4 GB, about 12 cycles per second). Their limits:
 
@@ -317,12 +317,12 @@ Weaknesses
   - Block-floating-point headroom gathered per pass instead of per stage buffer, and checkers rewritten for one shared engine.
 - The IDFT has 178 multiplier groups, 48 in each of the first three stages and 32 in the last, and its largest partial products are 24 x 11 bits (low part of a lane product) and 23 x 12 bits (low part of the twiddle product). A stage has as many butterfly lanes as its largest radix (10, 10, 10 and 6), and a transform whose radix at that stage is smaller leaves the other lanes idle.
 - A 43-bit IDFT bank is tiled with 26 macros of 128 x 64 bits, the least area that the macro set offers, so the IDFT holds 260 RAM macros and a 26-to-1 read select per bank. A 43-bit macro of 2,048 or 4,096 words would take two or one per bank.
-- The IDFT is in ``kt_mud.f`` inside the transform pass, and ``make elab`` passes with it. ``make lint`` also lints it on its own (``lint-idft``). With 23-bit values it has not been synthesized as a whole. Each stage and the output buffer synthesized alone meet 3,125 ps by the synthesis estimate (11 to 296 ps to spare), and their netlists meet it from every register and RAM macro with +58.9 ps or more (``make synth`` and ``make synth-paths`` on each, listed in ``doc/design.rst``). The paths between stages are not timed with 23-bit values. Its layout (``kt_idft_flat``, below) and the equivalence check were made on the RTL before the 23-bit values. The equivalence check of the 21-bit RTL ended inconclusive when its budget ran out after 41 minutes, so no IDFT netlist is shown equivalent.
+- The IDFT is in ``kt_mud.f`` inside the transform pass, and ``make elab`` passes with it. ``make lint`` also lints it on its own (``lint-idft``). Each stage and the output buffer synthesized alone meet 3,125 ps by the synthesis estimate (11 to 296 ps to spare), and their netlists meet it from every register and RAM macro with +58.9 ps or more (``make synth`` and ``make synth-paths`` on each, listed in ``doc/design.rst``). The whole 23-bit unit is timed with the paths between its stages in its layout (``kt_idft_flat``, below), which meets both corners, and in the full-size ``make synth``, where its unbuffered netlist misses by 12,270 ps behind one inverter with 327 loads (section "Setup slack of the synthesized netlist"). Its parts are proved equal to their RTL only where the RTL is defined, and only on netlists synthesized alone ("Targets not met or not measured").
 - The IDFT's timing rests on register copies that carry the ``keep`` attribute. A flow that ignores the attribute merges the copies into registers of high fanout, and the unit then misses the clock again. The copies cost about 3,100 registers and 2% of the unit's area.
 - The IDFT's slack is small against the spread of synthesis results, because the synthesis tool trades spare time for area across the whole unit. With 21-bit values, widening the butterfly hold registers alone moved the worst slack of a path in the output buffer, which that change does not touch, from 143.0 to 96.5 ps, and the worst netlist slack of the last stage moved between -36.5 and +96.1 ps with changes of the lane product split alone. With 23-bit values the twiddle product is split at twiddle bit 11 and summed in a step of its own, and the lane sums take two steps, so each stage is two cycles longer (fill latency 16,295 cycles, still one point per cycle).
 - Synthesis of the IDFT reports six nets that drive many register inputs, the largest 370 of them, and leaves their buffers to layout.
 - The IDFT relies on its source for a supported N_RB, a stable length over the transform and ``last`` on the M-th point. Only the checker's assertions catch a broken contract, and the unit does not recover from one. The transform pass keeps the contract also when a job is aborted, by finishing the row in progress with whatever its buffer holds.
-- The transform pass ``kt_dfts_pass`` synthesized alone with its IDFT (``make synth TOP=kt_dfts_pass RTL_F=rtl/idft/kt_dfts_unit.f``, on the 21-bit IDFT) meets 3,125 ps on its netlist before placement with 14.8 ps to spare (in the IDFT's output normalization) and by the synthesis estimate with 69 ps, with 275,657 cells. Its scratch reader keeps the filled flag of its read slot in a register of its own, found for both next slots and chosen by the slot advance, because the flag lookup ahead of the read enable had missed the clock by 286.9 ps. It has not been synthesized with the 23-bit IDFT.
+- The transform pass ``kt_dfts_pass`` synthesized alone with its IDFT (``make synth TOP=kt_dfts_pass RTL_F=rtl/idft/kt_dfts_unit.f``, on the 21-bit IDFT) meets 3,125 ps on its netlist before placement with 14.8 ps to spare (in the IDFT's output normalization) and by the synthesis estimate with 69 ps, with 275,657 cells. Its scratch reader keeps the filled flag of its read slot in a register of its own, found for both next slots and chosen by the slot advance, because the flag lookup ahead of the read enable had missed the clock by 286.9 ps. This unit run has not been repeated with the 23-bit IDFT, whose transform pass is laid out with it (``kt_dfts_pass_flat``, below).
 - The transform pass costs one idle cycle per row, so a job with N = 1 streams 0.87 points per cycle into the IDFT (``make test-dfts_pass``). Rows are not aligned to the 128-byte beat, and a beat that holds the end of one row and the start of the next is read twice.
 - The transform pass keeps one set of sums and one erase map, and relies on the scheduler hold to keep every other job off the SME link until its pass is done. The checker asserts this (``a_collector_alone``), and the pass would restart its sums for a new job that broke it.
 - The unit test of the transform pass drives every symbol-0 beat of the allocation but only one in 16 of the other beats, which carry nothing but erase flags. It checks the IDFT outputs only as far as they reach the beats unchanged, because ``make test-idft`` holds the IDFT itself.
@@ -336,7 +336,10 @@ Weaknesses
 - The Verilator release in use keeps the first of two nonblocking writes to one variable that a suspended process makes in one time step. A testbench driver must therefore write each signal at most once per time step. The task-based drivers of the unit and top-level testbenches were searched by a script for a write after the last wait of a task, and the callers of the seven tasks it found were read. Only ``dfts_pass`` wrote twice, and it is fixed.
 - ``top_precoder_backpressure``, ``top_precoder_abort`` and ``top_dfts_backpressure`` stop the write port far longer than the 10% of withheld ready that the cycle bound assumes. Every cycle in which the port stood still after a job's count had started is added to that job's bound, so these tests check the bound of the specification plus the stopped time.
 - ``top_precoder_abort`` places the abort of its two SLVERR kinds from the ports: the failing burst is released only once the write port has stopped and every channel beat of the job's earlier RBs has arrived, and the test fails when those conditions are not met. The timeout kind cannot be placed this way, because its abort comes ``TIMEOUT`` cycles after the address, so it is only checked against the same conditions.
-- In the read timeout phases of ``top_precoder_abort`` the write port stops in pieces of 3,000 cycles with 16 open cycles between them, because a write wait of ``TIMEOUT`` (4,000) cycles ends the job ahead with ``WRITE_ERROR``. The test relies on the open cycles restarting the block's write wait timers, as the rule of no beat for ``TIMEOUT`` cycles implies.
+- The case tests (``top_corners``, ``top_accuracy``, ``top_accuracy_modes``, ``top_bound``, ``top_boundary_step``, ``top_review_modes``, ``top_llr_order``, ``top_dfts_faded`` and ``top_precoder_conjugate``) take their inputs from ``dv/py/kt_case.py`` with the fixed seed of each case, so ``SEED`` changes only the memory timing and the random start state of these runs, not their data.
+- In ``top_precoder`` at ``SEED=3`` the first job (32 antennas, 16 layers, 4 RBs) took 16,609 cycles against its cycle bound of 17,408 (95.4%), the closest any job came to its bound in a sweep of the top-level tests at seeds 2 and 3. A short 16-layer job with more write backpressure could exceed the bound.
+- ``top_abort_wide`` places each timeout abort at the failing burst's address handshake plus ``TIMEOUT`` rather than observing it, and its check on reads of the aborted job fails only on reads after the job's status record, because the specification bounds no earlier ones. A late ``RLAST`` is not among its kinds of failure. ``top_rlast`` and the unit test ``dma_rd`` plant one, on jobs and bursts of their own.
+- In the read timeout phases of ``top_precoder_abort`` the write port stops in pieces of 3,000 cycles with 16 open cycles between them, because a write wait of ``TIMEOUT`` (4,000) cycles ends the job ahead with ``WRITE_ERROR``. The test relies on the open cycles restarting the block's write wait timers, as the rule of no beat for ``TIMEOUT`` cycles implies. The test takes the abort to fall ``TIMEOUT`` cycles after the failing burst's address handshake and fails when that cycle is not a stopped one. At seed 4 it fell one cycle into the 16 open cycles after the second piece, so the test fails there on its own precondition, while the job ended ``ABORTED`` with detail 3 and every other job was bit-exact. The chance is about 16 in 3,016 per timeout phase. ``make test`` runs seed 1, where it passes.
 - The scratch fence monitor counts a scratch write burst as answered once its address is ``TIMEOUT`` cycles old, while the block times the response from the burst's last data beat. A scratch read issued in between is not reported.
 - After a scratch write error the scratch bytes of the failed burst's 4 KB page are not known, so the model claims no LLR of a row that reads that page. ``top_dfts_errors`` checks that every such LLR is written exactly once, not its value.
 - Resets in the transform pass are tested at three points: a few hundred cycles after the first scratch read (``top_dfts_reset``), while the fence waits on held scratch write responses, and while the last LLR row of the pass is written (``top_dfts_reset_points``).
@@ -361,16 +364,13 @@ Weaknesses
 - The window's two banks serve the feed, the Cholesky request reader and the step reader, at most one reader per bank and cycle, so two readers whose next words share a parity wait for each other. In adaptive mode at S = 12 that is about 24 words per subcarrier at 8 layers and 60 at 16, against 33 and 82 cycles. Full promotion needs 34 and 94 words.
 - The entry information beside the store (exponents, flags, step error, layer and channel exponents) is kept in flops for 32 entries, about 5 kbit.
 - The engines of ``make test-sched`` return fixed functions of each request. The step arithmetic, promotion and equalization behind the scheduler are checked bit for bit in ``make test-sched_sme``, at 64 antennas and 8 and 16 layers only.
-- The packer relies on the descriptor check for a layer count of 1 to 16. With 0 or 17 to 31 layers in a context its drain would repeat the runs of one group without end and read past its gather banks. No descriptor with such a count reaches the packer in ``kt_mud``, and no test drives the packer alone with one.
 - The packer trusts the transform pass to send its beats in the order of the beat format. ``kt_pack_pass`` ends a layer's last line on the beat of symbol 11 that holds the last time point, and only the checker's ``a_pass_order`` catches a broken sequence.
 - The transform-pass LLRs and the precoder lines use ``kt_pack_lines`` queues of eight and 16 525-bit lines, which ``kt_fifo`` places in two-port RAMs. The synthesis figures below were taken with a precoder queue of eight lines.
 - ``kt_pack_lines`` drops a line of an aborted job only when no taken burst still owes data, which is right only while its consumer takes the bursts of the oldest job alone. A consumer that took a later job's burst while an aborted job's unclosed lines sat ahead of it would send those lines as that burst's data. ``kt_pack`` keeps the rule, and ``kt_pack_lines_chk`` asserts that every data beat belongs to the oldest burst taken.
 - The run requests of ``kt_pack_lines`` and ``kt_pack_drain`` fall without a take when their job is aborted. ``kt_pack`` decides on a take in the cycle it sees the request, so nothing is lost, but neither output is a valid and ready handshake that another consumer could hold.
-- ``kt_pack_stat`` starts a new fault-map line by letting its 4-bit entry counter wrap, and ``kt_dfts_read`` wraps its slot pointers at 32 by their width. Both rely on powers of two (16 entries of 32 bits per line, 32 slots), and neither checks this at elaboration.
-- The byte compaction per modulation and the line assembly are written twice, in ``kt_pack_pass`` and ``kt_pack_drain``, and ``kt_dfts_mux`` repeats the grant of ``kt_rd_arb`` with the first requester always ahead. A fix to one copy must be repeated in the other, where one function in ``kt_pack_pkg`` and one grant module could serve both.
-- Synthesized alone behind its flat-port wrapper (``make synth TOP=kt_pack_flat RTL_F=syn/kt_pack_flat.f``), the packer takes 54,376 cells and 34,847 um^2. The synthesis estimate with wires, clock tree and buffers meets 3,125 ps with 212 ps to spare, but the netlist itself misses it by 138 ps. Its worst path runs from the context port, which the wrapper gives an input delay of 625 ps, through the three-operand sum of a layer's LLR base in ``kt_pack_pass``. Paths from the first-beat flag of ``kt_pack_pass`` through its emit decision into the output stage of the line queue miss by up to 114 ps on unbuffered nets of high fanout. The packer has not been laid out.
+- Synthesized alone behind its flat-port wrapper (``make synth TOP=kt_pack_flat RTL_F=syn/kt_pack_flat.f``), the packer takes 54,376 cells and 34,847 um^2. The synthesis estimate with wires, clock tree and buffers meets 3,125 ps with 212 ps to spare, but the netlist itself misses it by 138 ps. Its worst path runs from the context port, which the wrapper gives an input delay of 625 ps, through the three-operand sum of a layer's LLR base in ``kt_pack_pass``. Paths from the first-beat flag of ``kt_pack_pass`` through its emit decision into the output stage of the line queue miss by up to 114 ps on unbuffered nets of high fanout. Its layout is in the section "Layout of the units".
 - The fault map of a job with DFT-s-OFDM layers is written during retirement, before the transform pass ends, and only its status record waits for the pass.
 - Verilator compiles every process of the top-level testbench into one C++ coroutine, with the tasks and functions that it calls inlined. While one process ran every test, that coroutine had 361,000 lines and filled a 30 MB file, which took most of the 37 minutes of the build (``make perf``). The core and job-path tests now run in a process each, and the DFT-s-OFDM and precoder tests in one process per group, so the largest coroutine (``top_irq_race``) has about 70,000 lines. A test added to one of the two groups still grows the coroutine of its group.
 - With the test processes split, most of the build of the top-level testbench is the design itself. With coverage on and ``JOBS=2`` the build took 15.4 minutes, 23.7 CPU minutes, on this machine while other jobs kept it loaded (``make top-tb SIM=verilator JOBS=2`` with the Verilator flags of ``make coverage``). Without coverage it took 7.5 minutes, 11.7 CPU minutes (``make test-top_smoke SIM=verilator JOBS=2``, which builds the testbench and runs the smoke test). The largest generated file is now 7.9 MB, the coverage set-up of the design, against 30 MB before. The files of the test processes compile without optimization (``dv/tb/kt_tb_opt.mk``), which saves about 5 CPU minutes, while the design's files keep ``-Os`` and take most of the 23.7 CPU minutes. The 32 tests of that build took 684 s in all, against 649 s with the test processes at ``-Os`` in the coverage run, and ``top_random`` alone took 7% more CPU time.
-- The write manager takes pending error events oldest burst first, one per cycle. If events of an older job are still waiting when a job's first bursts fail, and an earlier-issued burst of the same job fails one or more cycles later, that burst is taken first and the job reports it, against the first-failed rule of ``doc/interface.rst``. This needs independent faults on the bursts of two jobs within about 16 cycles, and no test produces it. Exact time order would need a second 16 x 16 order matrix. ``kt_dma_wr_chk`` has no assertion on the event order, which only the phase "held W beat" of ``dma_wr`` checks. ``top_write_timeout`` passes at seeds 1 to 70, among them 46, 50 and 60, where bursts behind a held W beat expired in the same cycle as the held one and the lowest ID was reported before this order was introduced.
+- The write manager orders a job's write errors by the cycle in which each burst failed, and ``doc/interface.rst`` places an error response's failure in the cycle after its handshake, where the response has passed the manager's response register. A timeout in the cycle after an error response of the same job therefore ties with it and goes first when its burst was issued first. ``dma_wr`` and ``kt_dma_wr_chk`` count failure times by that rule, and no test places a timeout in that cycle on purpose.
 - The transform pass and the small-matrix engine each end their output FIFO with the same discard of an aborted job's head beat (``kt_dfts_pass.sv`` and ``kt_sme.sv``). The two are kept apart, because the engine's copy shares its register block with the engine's occupancy count.
