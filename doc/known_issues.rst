@@ -39,7 +39,7 @@ Targets not met or not measured
 - The ``make perf`` figures are from seed 1, on the RTL with the banked storage of the step engine. Each job's inputs are drawn when the job is built, after the earlier jobs have run, so a change of timing gives later jobs other channels, and the jobs of target 1 now promote 317 and 309 steps where they promoted 0 and 290 before. The exact jobs take the same cycles as before, and the 16-layer adaptive job, on the same inputs, 796 fewer. At seeds 2 and 3 full promotion is 1.18% slower and 0.09% faster than exact mode alone, and 0.14% and 0.37% slower in two slots, so the full-promotion comparison of ``make perf`` varies with the seed by more than the margin it tests.
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 102 ps to spare (``make synth``), but four units miss the clock on the unbuffered netlist, by up to 12,270 ps in the IDFT behind an inverter that drives 327 loads unbuffered. The full design has not been laid out. The section below gives the figures per unit.
 - No netlist of the whole IDFT is proved equal to its RTL. Split into parts synthesized alone, each of its four stages, its output unit and its frame buffers is proved equal to the RTL wherever the RTL is defined (``make eqcheck EQ_UNIT=kt_idft_stage EQ_F=syn/kt_idft_flat.f EQ_PARAMS=STAGE=n EQ_GOLDEN_X=dont_care``, and ``EQ_UNIT=kt_idft_out`` and ``kt_idft_banks`` alike), and the logic around them with the full claim and those parts as black boxes (``EQ_UNIT=kt_idft_flat EQ_BOXES="kt_idft_stage kt_idft_out" EQ_RESET="rst_n: 0"``). Two unknown values of the references keep the parts from the full claim. The RAM wrapper reads past the 26th row of a bank of 128-word macros (``kt_ram_sp.sv``), which a stage never reaches and the output unit reaches only for a length index that its checker refuses. The stage's rounding takes its half bit by an index that passes the 46-bit sum for a shift of 0 or 47 and up, where every shift in use lies between 19 and 28. Taking the half bit by a shift removes that read, and padding the wrapper's row select to 32 rows removes the other, and with both the four stages and the output unit pass the full claim on a copy of the tree. Neither change is made, because both change the netlists of laid-out units. With the full claim on the RTL as it stands, stage 0 ended undecided after 910 s and the output unit after 1,747 s. The routed packer, scheduler and ingress are proved equal to their RTL only where the RTL is defined, and their full proofs ended without an answer after 2,638 s, 1,200 s and 1,500 s (section "Layout of the units").
-- Unit layouts (``make pnr``) are not complete. Every unit but the small-matrix engine, twelve in all, routes on the RTL of this release with no rule error and no negative setup or hold slack at either corner. The small-matrix engine is placed but misses hold after its clock tree and has no routed layout (section "Layout of the units"). Five routed netlists are proved equal to their RTL on the current RTL (the demapper lane, the registers with the job queue, the write and read managers, and the precoder), and the packer, the scheduler and the ingress only where their RTL is defined. The synthesized netlist of the top with the Gram array at 64 lanes passes the X-start check and ``top_smoke`` (``make netlist-xstart``, ``make netlist-test``). It is synthesized with every module kept, because the flat synthesis ran out of memory at 13.3 GB. The section "Layout of the units" below gives the figures.
+- Unit layouts (``make pnr``) are not complete. Every unit but the small-matrix engine, twelve in all, routes on the RTL of this release with no rule error and no negative setup or hold slack at either corner. The small-matrix engine routes with no rule error and meets setup at both corners and hold at WC, but misses hold at BC by 4.2 ps (TNS -11.7 ps, section "Layout of the units"). Five routed netlists are proved equal to their RTL on the current RTL (the demapper lane, the registers with the job queue, the write and read managers, and the precoder), and the packer, the scheduler and the ingress only where their RTL is defined. The synthesized netlist of the top with the Gram array at 64 lanes passes the X-start check and ``top_smoke`` (``make netlist-xstart``, ``make netlist-test``). It is synthesized with every module kept, because the flat synthesis ran out of memory at 13.3 GB. The section "Layout of the units" below gives the figures.
 
 Coverage and mutants
 --------------------
@@ -164,7 +164,7 @@ Layout of the units
 
 Each unit is synthesized alone and laid out by the stock flow with ``syn/config.mk`` and ``syn/constraints.sdc`` at 3,125 ps, and timed after routing on the extracted wires at the slow (WC) and fast (BC) ASAP7 corners. Every unit is run by ``make pnr PNR_UNITS=<unit>``, with the Gram array at 64 lanes and the Cholesky core with three contexts (``PNR_PARAMS_<unit>`` in the Makefile). The cell count leaves out taps and fill. A routed unit has every signal net with a wire, and the router's rule and antenna counts are zero.
 
-The rows of the demapper lane, the registers and job queue, the scheduler, the Cholesky core, the IDFT, both DMA managers, the packer, the precoder, the ingress and the transform pass come from the RTL of this release. The ingress was laid out again with ``JOBS=8`` on an otherwise idle machine in about 10 minutes, after its wrapper was given the tile link's ``upper`` input. The small-matrix engine was laid out on RTL from before the shared array and the banked step storage, and its row is kept for reference. The Cholesky core took 18.6 minutes and 5.3 GB with ``JOBS=4``, and the IDFT 22.1 minutes and 5.8 GB, with the column placement of ``syn/macro_columns.tcl`` on a die of 540 x 540 um. The Gram array was laid out on the RTL with its changes, alone on a machine that ran only ``.ci/run`` beside it, with ``JOBS=2``, in about 30 minutes. The machine had a load average of 40 to 60 while the scheduler and the control were laid out.
+Every row comes from the RTL of this release. The ingress was laid out again with ``JOBS=8`` on an otherwise idle machine in about 10 minutes, after its wrapper was given the tile link's ``upper`` input. The Cholesky core took 18.6 minutes and 5.3 GB with ``JOBS=4``, and the IDFT 22.1 minutes and 5.8 GB, with the column placement of ``syn/macro_columns.tcl`` on a die of 540 x 540 um. The Gram array was laid out on the RTL with its changes, alone on a machine that ran only ``.ci/run`` beside it, with ``JOBS=2``, in about 30 minutes. The machine had a load average of 40 to 60 while the scheduler and the control were laid out.
 
 .. list-table::
    :header-rows: 1
@@ -184,11 +184,11 @@ The rows of the demapper lane, the registers and job queue, the scheduler, the C
      - 391,021 nets, 0 open, 0 rule errors
      - +860.2 / +1,703.4 ps, TNS 0 / 0
      - +11.7 / +14.9 ps, TNS 0 / 0
-   * - ``kt_sme_flat`` (the equalization engine alone, before the shared array)
-     - 340,572 (13)
-     - 391,425 nets, 0 open, 0 rule errors
-     - +485.6 / +1,272.8 ps, TNS 0 / 0
-     - +28.4 / +19.7 ps, TNS 0 / 0
+   * - ``kt_sme_flat`` (equalization and steps on one array), not met
+     - 1,178,117 (55)
+     - 1,247,286 nets, 0 open, 0 rule errors
+     - +309.4 / +1,119.6 ps, TNS 0 / 0
+     - +38.1 / -4.2 ps, TNS 0 / -11.7 ps
    * - ``kt_pack_flat``
      - 87,899 (96)
      - 97,140 nets, 0 open, 0 rule errors
