@@ -581,6 +581,11 @@ module tb_dma_wr;
     $display("[tb] %s: %0d error events as expected", name, want.size());
   endfunction
 
+  function automatic void check_failures(input string name, input event_t want[$]);
+    check_first_failed(name);
+    check_events(name, want);
+  endfunction
+
   task automatic wait_done(input string name, input int limit = 100_000);
     int settle = 0;
     int waited = 0;
@@ -711,8 +716,7 @@ module tb_dma_wr;
         ev(1, 2, second + 40'h1400),
         ev(2, 2, single)
       };
-      check_first_failed("write errors");
-      check_events("write errors", want);
+      check_failures("write errors", want);
       u_mem.clear_error_ranges();
       errors.delete();
       err_ready_pct = 70;
@@ -736,8 +740,7 @@ module tb_dma_wr;
       $display("[tb] timeout: both requests completed at cycle %0d with the responses still held",
                last_done_cycle);
       want = {ev(2, 3, multi), ev(2, 3, (multi | addr_t'(4095)) + 1)};
-      check_first_failed("response timeout");
-      check_events("response timeout", want);
+      check_failures("response timeout", want);
       while (u_mem.bq.size() != 0 || u_mem.awq.size() != 0) @(posedge clk);
       u_mem.set_write_port(10, 10, 10, 10, 1);
       for (int k = 0; k < 60; k++) post(take(20), 20, k % 4, KT_WR_LLR);
@@ -774,8 +777,7 @@ module tb_dma_wr;
       if (events.size() == 0 || events[0].addr != held)
         $fatal(1, "[tb] held W beat: first event names %h, not the held burst %h",
                (events.size() == 0) ? addr_t'(0) : events[0].addr, held);
-      check_first_failed("held W beat");
-      check_events("held W beat", want);
+      check_failures("held W beat", want);
       u_mem.clear_withheld();
       err_ready_pct = 70;
     end
@@ -863,8 +865,7 @@ module tb_dma_wr;
       u_mem.release_writes(2, u_mem.cycle);
       while (u_mem.bq.size() != 0 || u_mem.awq.size() != 0) @(posedge clk);
       wait_done("first failure order");
-      check_first_failed("first failure order");
-      check_events("first failure order", want);
+      check_failures("first failure order", want);
       u_mem.clear_withheld();
       u_mem.clear_error_ranges();
       errors.delete();
@@ -912,8 +913,7 @@ module tb_dma_wr;
       foreach (bursts[i])
       if (bursts[i].phase == phase_no && bursts[i].failed && bursts[i].kind != KT_WR_STATUS)
         want.push_back(ev(bursts[i].tag, bursts[i].detail, bursts[i].addr));
-      check_first_failed("random failures");
-      check_events("random failures", want);
+      check_failures("random failures", want);
       u_mem.clear_withheld();
       u_mem.clear_error_ranges();
       errors.delete();
@@ -939,8 +939,7 @@ module tb_dma_wr;
     $display("[tb] fatal event at cycle %0d", events[16].cycle);
     u_mem.set_write_port(4, 0, 0, 0, 1);
     wait_done("all IDs timed out");
-    check_first_failed("all IDs timed out");
-    check_events("all IDs timed out", want);
+    check_failures("all IDs timed out", want);
 
     $display("[tb] PASS dma_wr: %.3f W beats/cycle sustained", w_rate);
     $finish;
