@@ -44,7 +44,7 @@ Targets not met or not measured
 Coverage and mutants
 --------------------
 
-``make coverage`` in the clean-clone ``.ci/run`` on this release's RTL measured 98.9% of the RTL's lines (6,892 of 6,970) and 98.6% of its branches (2,165 of 2,196), above the 90% asked for, and hit 160 of the 161 cover points of the checkers. The missed point, ``c_rows_finished_together`` of the step engine, is listed below. Coverage took 2,262 s of wall time and 6,096 s of CPU in that run, with the design's files of the optimized Verilator builds compiled at -O1. The four cover points missed and the unit test that failed in an earlier run were dealt with as follows:
+``make coverage`` in the clean-clone ``.ci/run`` on this release's RTL measured 98.9% of the RTL's lines (6,892 of 6,969) and 98.6% of its branches (2,165 of 2,196), above the 90% asked for, and hit 160 of the 161 cover points of the checkers. The missed point, ``c_rows_finished_together`` of the step engine, is listed below. Coverage took 1,888 s of wall time and 7,009 s of CPU in that run, with the design's files of the optimized Verilator builds compiled at -O1. The four cover points missed and the unit test that failed in an earlier run were dealt with as follows:
 
 - The unit test ``dfts_pass`` failed under Verilator, with wrong rho_bar and LLR scales from cycle 94 on. The RTL was not at fault. The testbench lowered the tap's valid after a beat and raised it again for the next beat in the same time step, both with nonblocking assignments from one suspended process. The Verilator release in use (5.052) keeps the first of two such writes, where the language keeps the last, so every beat that followed another without a gap was hidden and the sums of mu missed most of their terms. The testbench now writes each driven signal at most once per clock edge. Its comparisons use ``!==`` and it reports unknown handshakes and fields, so no unknown value passes a check in the four-state run, and it fails on any error (before, it failed only past 20 errors). It passes in both simulators, and ``make coverage COV_TESTS="dfts_pass prec_tap"`` hits ``c_beat_stalled``, and ``top_dfts_backpressure`` reaches it at the top level (55,878 cycles in the coverage build of the top-level testbench, run alone at seed 1).
 - The new unit test ``prec_tap`` hits ``c_buffer_full``, ``c_link_held_by_tap`` and ``c_drop_behind_inverse`` of the channel tap in the same run, with every line and branch of the tap. No top-level test reaches the three, and the first two cannot be reached from the ports. A channel stays in the tap buffer only while its subcarrier is between the two taps, where the window and the Gram array hold about 70 subcarriers, so at 64 antennas no more than seven channels (224 beats) wait there. ``top_precoder_backpressure`` stops the write port for 300 to 3,000 cycles at a time and ``top_precoder_abort`` for 12,000 cycles around an abort, and the buffer peaks at 192 and 200 of its 256 beats, with the link never held by the tap.
@@ -68,7 +68,7 @@ Three cover points were missed in the previous run, and each is now dealt with:
 - ``c_fifo_full`` of the precoder's output buffer is reached by the group ``backlog`` of ``precoder``, whose output is held back for 500 of every 600 cycles.
 - ``c_saturated_output`` of the reciprocal is now the assertion ``a_output_not_clamped``, because the clamp never acts on a normalized input. The largest result is 2^18 - 4, at an input of 2^17, and ``common_recip`` drives every normalized input.
 
-``make mutants`` (MUTANT_JOBS=4, in ``.ci/run`` beside the other steps) applied the 68 deliberate test bugs of ``dv/mutants/mutants.tsv`` and killed 59, in 1,476 s with the proofs. Of the nine survivors, six are proved equivalent, two are waived as equivalent by reasoning, and ``m74`` is open. After the mutants, ``make mutants`` runs the proofs of ``dv/mutants/equiv.tsv`` (alone as ``make mutants-equiv``, the longest 384 s for ``m20``), which use the equivalence passes of Yosys on the changed module, flattened with everything below it. Cells of the design and the mutant with the same inputs are merged before SAT is run, so only the logic behind the changed line is proved, and RAMs are merged as whole cells. Each proof shows that the paired signals of the design and the mutant, once equal for two cycles, stay equal, and it takes their equality after reset as given. They include ``m32``, which ``precoder`` kills, as a control whose proof must fail, and it fails at 4 of 5,095 points.
+``make mutants`` (MUTANT_JOBS=4, in ``.ci/run`` beside the other steps) applied the 68 deliberate test bugs of ``dv/mutants/mutants.tsv`` and killed 59, in 1,287 s with the proofs. Of the nine survivors, six are proved equivalent, two are waived as equivalent by reasoning, and ``m74`` is open. After the mutants, ``make mutants`` runs the proofs of ``dv/mutants/equiv.tsv`` (alone as ``make mutants-equiv``, the longest 384 s for ``m20``), which use the equivalence passes of Yosys on the changed module, flattened with everything below it. Cells of the design and the mutant with the same inputs are merged before SAT is run, so only the logic behind the changed line is proved, and RAMs are merged as whole cells. Each proof shows that the paired signals of the design and the mutant, once equal for two cycles, stay equal, and it takes their equality after reset as given. They include ``m32``, which ``precoder`` kills, as a control whose proof must fail, and it fails at 4 of 5,095 points.
 
 - Mutant ``m20`` is proved equivalent: the changed comparison differs only at a pivot of exactly 16 bits, where both forms give a shift of zero. ``make mutants-equiv`` proves ``kt_chol_factor`` with the mutant equal to the design. After the merge, the three bits of the shift are the only points left to SAT.
 - Mutant ``m30`` is proved equivalent: the wrong reset value of the packer's request-shown flag lasts into the first cycle after reset only. In that cycle the request register is empty by its own reset, and the flag only keeps a held request up, so ``wr.req_valid`` is unchanged, and from the next edge on the flag follows the same logic as in the design. ``make mutants-equiv`` proves ``kt_pack`` with the mutant equal to the design. The flag (``req_shown_q``) is left unpaired in the table, because it differs from the design's flag in that first cycle, and ``wr.req_valid`` is the only point left to SAT.
@@ -278,7 +278,7 @@ The routed netlists of the Gram array, the IDFT, the transform pass and the smal
 Weaknesses
 ----------
 
-- ``.ci/run`` has been run on 8 cores only. It needs about 11,700 s of CPU (11,676 s in its last clean-clone run, each step's figure on its line in ``build/ci``), so on a 2-core machine it would take about 100 minutes by that figure, under the 120 minutes that CI allows with little margin, and a 2-core run has not been tried. Further cuts that were found and not made: the testbench's large checking tasks are inlined into every test process (52 MB of C++ compiled in two Verilator builds), the four-state simulator compiles the top-level testbench again for every top-level test (about 10 s of CPU each), and the top_min coverage build compiles at -O0 for three short runs (about 365 s of CPU). In CI the Verilator smoke test runs on the coverage build of the top-level testbench, so a broken coverage build fails both steps.
+- ``.ci/run`` has been run on 8 cores only. It needs about 13,700 s of CPU (13,718 s in its last clean-clone run, each step's figure on its line in ``build/ci``), so on a 2-core machine it would take about 114 minutes by that figure, just under the 120 minutes that CI allows, and a 2-core run has not been tried. The 8-core run took 1,894 s, past the half hour aimed at. Further cuts that were found and not made: the testbench's large checking tasks are inlined into every test process (52 MB of C++ compiled in two Verilator builds), the four-state simulator compiles the top-level testbench again for every top-level test (about 10 s of CPU each), and the top_min coverage build compiles at -O0 for three short runs (about 365 s of CPU). In CI the Verilator smoke test runs on the coverage build of the top-level testbench, so a broken coverage build fails both steps.
 - Approximate mode at 64 antennas and 8 layers stays near -20 dB with K = 1, because ||R||_F^2 of both initializers is near one on independent channels there, and several subcarriers are promoted (``approximate_report`` in ``top_accuracy_modes``).
 - The error bound of a passing step is tight where b dominates. Over 600 random steps of ``model_selftest`` the worst equalized vector reaches 0.999 of the bound, and 0.973 on the design in ``top_bound`` (steps at one or two layers, where the residual meets b), so a design that rounds one step differently can exceed it.
 - The quantization term of the step's error bound is computed per subcarrier and symbol by the bit-true model from the step's own roundings, because the rounding of the iterates grows with the condition number of A' and no fixed term bounds it. A fixed term of 2^-11 U ||x|| + 2^-12 sqrt(U) in its place is exceeded at 40 dB between layers (1.037 of it in ``make test-top_bound``). The bound monitor therefore checks the design against the specification's roundings of the same step, and a design that rounds a step differently fails the bit-exact comparison first.
