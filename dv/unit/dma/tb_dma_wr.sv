@@ -586,6 +586,14 @@ module tb_dma_wr;
     check_events(name, want);
   endfunction
 
+  // planted faults off, error link back to its default pace
+  function automatic void clear_faults();
+    u_mem.clear_withheld();
+    u_mem.clear_error_ranges();
+    errors.delete();
+    err_ready_pct = 70;
+  endfunction
+
   task automatic wait_done(input string name, input int limit = 100_000);
     int settle = 0;
     int waited = 0;
@@ -866,10 +874,7 @@ module tb_dma_wr;
       while (u_mem.bq.size() != 0 || u_mem.awq.size() != 0) @(posedge clk);
       wait_done("first failure order");
       check_failures("first failure order", want);
-      u_mem.clear_withheld();
-      u_mem.clear_error_ranges();
-      errors.delete();
-      err_ready_pct = 70;
+      clear_faults();
     end
 
     // RANDOM FAILURES
@@ -914,10 +919,7 @@ module tb_dma_wr;
       if (bursts[i].phase == phase_no && bursts[i].failed && bursts[i].kind != KT_WR_STATUS)
         want.push_back(ev(bursts[i].tag, bursts[i].detail, bursts[i].addr));
       check_failures("random failures", want);
-      u_mem.clear_withheld();
-      u_mem.clear_error_ranges();
-      errors.delete();
-      err_ready_pct = 70;
+      clear_faults();
     end
 
     // ALL IDS TIMED OUT
