@@ -73,7 +73,7 @@ rm -f $(1).run.json; gatesyn --run-record $(1).run.json --top $(2) $(addprefix -
   status=$$?; grep -E '^(ERROR|Warning|Note: \[FLOW-04)' $(1).log; $(RECORD_CHECK) $(1).run.json $$status
 endef
 
-.PHONY: elab synth synth-paths pnr eqcheck
+.PHONY: elab synth synth-paths pnr equiv
 
 # ELABORATION CHECK
 elab: $(addprefix elab-,$(ELAB_BUILDS))
@@ -174,9 +174,9 @@ netlist-test:
 # EQUIVALENCE
 # The checker refuses inputs in its working folder and paths through links,
 # so it runs in the real folder with everything under out/.
-EQ_DIR = $(BUILD_ABS)/eqcheck/$(EQ_UNIT)
+EQ_DIR = $(BUILD_ABS)/equiv/$(EQ_UNIT)
 
-eqcheck:
+equiv:
 	$(if $(EQ_UNIT),,$(error EQ_UNIT names no unit))
 	@rm -rf $(EQ_DIR)
 	@mkdir -p $(EQ_DIR)/out
