@@ -38,7 +38,7 @@ Targets not met or not measured
 - Adaptive mode with every step promoted is to run no slower than exact mode. On the full carrier it takes 122,235 cycles alone against 121,680 (0.46% more) and 120,166 cycles per slot for two slots back to back against 119,613 (0.46% more), so ``make perf`` fails on both comparisons, and a 24-RB job takes 3.9% longer (``top_promotion_rate``, listed above). The other lines of ``make perf`` pass.
 - The ``make perf`` figures are from seed 1, on the RTL with the banked storage of the step engine. ``make perf`` has not been run since the write manager's event order, the read manager's ID hold after a final beat without ``RLAST``, the packer's limit of 16 layers and the shared grant module went in. The first three act only on jobs with write errors, a broken ``RLAST`` or a layer count outside 1 to 16, none of which ``make perf`` runs, and the grant module left the cycle count of every job unchanged in the tests run before and after it, so the figures are expected to hold, but they have not been measured again. Each job's inputs are drawn when the job is built, after the earlier jobs have run, so a change of timing gives later jobs other channels, and the jobs of target 1 now promote 317 and 309 steps where they promoted 0 and 290 before. The exact jobs take the same cycles as before, and the 16-layer adaptive job, on the same inputs, 796 fewer. At seeds 2 and 3 full promotion is 1.18% slower and 0.09% faster than exact mode alone, and 0.14% and 0.37% slower in two slots, so the full-promotion comparison of ``make perf`` varies with the seed by more than the margin it tests.
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 102 ps to spare (``make synth``), but four units miss the clock on the unbuffered netlist, by up to 12,270 ps in the IDFT behind an inverter that drives 327 loads unbuffered. The full design has not been laid out. The section below gives the figures per unit.
-- No netlist of the whole IDFT is proved equal to its RTL. Split into parts synthesized alone, each of its four stages, its output unit and its frame buffers is proved equal to the RTL wherever the RTL is defined (``make eqcheck EQ_UNIT=kt_idft_stage EQ_F=syn/kt_idft_flat.f EQ_PARAMS=STAGE=n EQ_GOLDEN_X=dont_care``, and ``EQ_UNIT=kt_idft_out`` and ``kt_idft_banks`` alike), and the logic around them with the full claim and those parts as black boxes (``EQ_UNIT=kt_idft_flat EQ_BOXES="kt_idft_stage kt_idft_out" EQ_RESET="rst_n: 0"``). Two unknown values of the references keep the parts from the full claim. The RAM wrapper reads past the 26th row of a bank of 128-word macros (``kt_ram_sp.sv``), which a stage never reaches and the output unit reaches only for a length index that its checker refuses. The stage's rounding takes its half bit by an index that passes the 46-bit sum for a shift of 0 or 47 and up, where every shift in use lies between 19 and 28. Taking the half bit by a shift removes that read, and padding the wrapper's row select to 32 rows removes the other, and with both the four stages and the output unit pass the full claim on a copy of the tree. Neither change is made, because both change the netlists of laid-out units. With the full claim on the RTL as it stands, stage 0 ended undecided after 910 s and the output unit after 1,747 s. The routed packer, scheduler, ingress and Cholesky core are proved equal to their RTL only where the RTL is defined, and their full proofs ended without an answer after 2,638 s, 1,200 s, 1,500 s and 1,500 s (section "Layout of the units").
+- No netlist of the whole IDFT is proved equal to its RTL. Split into parts synthesized alone, each of its four stages, its output unit and its frame buffers is proved equal to the RTL wherever the RTL is defined (``make equiv EQ_UNIT=kt_idft_stage EQ_F=syn/kt_idft_flat.f EQ_PARAMS=STAGE=n EQ_GOLDEN_X=dont_care``, and ``EQ_UNIT=kt_idft_out`` and ``kt_idft_banks`` alike), and the logic around them with the full claim and those parts as black boxes (``EQ_UNIT=kt_idft_flat EQ_BOXES="kt_idft_stage kt_idft_out" EQ_RESET="rst_n: 0"``). Two unknown values of the references keep the parts from the full claim. The RAM wrapper reads past the 26th row of a bank of 128-word macros (``kt_ram_sp.sv``), which a stage never reaches and the output unit reaches only for a length index that its checker refuses. The stage's rounding takes its half bit by an index that passes the 46-bit sum for a shift of 0 or 47 and up, where every shift in use lies between 19 and 28. Taking the half bit by a shift removes that read, and padding the wrapper's row select to 32 rows removes the other, and with both the four stages and the output unit pass the full claim on a copy of the tree. Neither change is made, because both change the netlists of laid-out units. With the full claim on the RTL as it stands, stage 0 ended undecided after 910 s and the output unit after 1,747 s. The routed packer, scheduler, ingress and Cholesky core are proved equal to their RTL only where the RTL is defined, and their full proofs ended without an answer after 2,638 s, 1,200 s, 1,500 s and 1,500 s (section "Layout of the units").
 - Unit layouts (``make pnr``) are not complete. Every unit but the small-matrix engine, twelve in all, routes on the RTL of this release with no rule error and no negative setup or hold slack at either corner. The small-matrix engine routes with no rule error and meets setup at both corners and hold at WC, but misses hold at BC by 4.2 ps (TNS -11.7 ps, section "Layout of the units"). Five routed netlists are proved equal to their RTL on the current RTL (the demapper lane, the registers with the job queue, the write and read managers, and the precoder), and the packer, the scheduler, the ingress and the Cholesky core only where their RTL is defined. The synthesized netlist of the top with the Gram array at 64 lanes passes the X-start check and ``top_smoke`` (``make netlist-xstart``, ``make netlist-test``). It is synthesized with every module kept, because the flat synthesis ran out of memory at 13.3 GB. The section "Layout of the units" below gives the figures.
 
 Coverage and mutants
@@ -261,7 +261,7 @@ The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST
 - ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The read manager was laid out again for the proof on the RTL of this release, which keeps a burst's ID after a final beat without ``RLAST`` (the row above). Its reference holds unknown constants of the same form in the request split registers and in the error code and detail of each of the 16 IDs.
 - ``EQ_UNIT=kt_precoder_flat``, with the same reset, in 208 s on its 540 output bits and the 5,892 pins of its 166 RAM macros. Its reference reads an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM. Every read sets the row register to 0, so only its power-up value can select the missing row.
 
-The packer, the scheduler, the ingress and the Cholesky core are proved only where their RTL is defined. With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer passes in 85 s (668 output bits, 7,872 macro pins), the routed scheduler in 94 s (3,613 output bits, 28,268 macro pins) and the routed ingress with 11,533 compare points. With the full claim the packer's proof ended without an answer after 2,638 s of a 3,000 s budget (``EQ_BUDGET=3000``, 4,663 s of processor time at a load average of about 20), with no relation found between its registers and 382 registers of the reference without a partner, the scheduler's after its budget of 1,200 s and the ingress's after 1,500 s. The Cholesky core (three contexts) was laid out again on the RTL of this release for the proof, with the figures of its row, and its routed netlist passes with unknown values as don't care (``make eqcheck EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``, 15 minutes with its synthesis). With the full claim it ended undecided after its budget of 1,500 s, with 40,128 compare points open and 2,515 registers of the reference without a partner. Its reference reads unknown values from the read data of its A, L, M and X RAMs and at an index, a constant and a memory read that have not been traced. None of the four is signed off.
+The packer, the scheduler, the ingress and the Cholesky core are proved only where their RTL is defined. With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer passes in 85 s (668 output bits, 7,872 macro pins), the routed scheduler in 94 s (3,613 output bits, 28,268 macro pins) and the routed ingress with 11,533 compare points. With the full claim the packer's proof ended without an answer after 2,638 s of a 3,000 s budget (``EQ_BUDGET=3000``, 4,663 s of processor time at a load average of about 20), with no relation found between its registers and 382 registers of the reference without a partner, the scheduler's after its budget of 1,200 s and the ingress's after 1,500 s. The Cholesky core (three contexts) was laid out again on the RTL of this release for the proof, with the figures of its row, and its routed netlist passes with unknown values as don't care (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``, 15 minutes with its synthesis). With the full claim it ended undecided after its budget of 1,500 s, with 40,128 compare points open and 2,515 registers of the reference without a partner. Its reference reads unknown values from the read data of its A, L, M and X RAMs and at an index, a constant and a memory read that have not been traced. None of the four is signed off.
 
 - The packer's reference reads an unknown value past the ninth row of each of its eight gather banks, which hold 1,152 words on nine macros of 128 words, and past the single row of the RAMs of its two line queues. The line queues take the read data only in the cycle after a read, so that value is never loaded. The gather banks are never read past their end, because a group holds 1 to 16 layers and so at most 1,152 words per bank. A context of 17 to 31 layers is gathered as 16 layers and one of 0 layers has no group, which ``make test-pack`` drives and ``a_group_layers`` asserts. The reference still holds that read, because the 4-bit row register can select rows 9 to 15, so the proof has to show that no address reaches them, and on this RTL it still ended without an answer.
 - The scheduler's reference reads unknown values past the 15 rows of its window banks, past the end of the reader list of the window read ports and past the single row of the step rows FIFO. They have not been followed further.
