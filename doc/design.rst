@@ -263,6 +263,13 @@ The bound checker ``kt_bp_sched_chk`` asserts the same rules in every simulation
 
 The checker ``kt_dma_rd_chk`` asserts the read manager's rules with the same burst model and any ``TIMEOUT``. A change of ``TIMEOUT`` leaves the bursts in flight unjudged.
 
+``make formal`` passes its 22 tasks, and ``.ci/run`` runs it beside the other checks. The proofs have these limits:
+
+- The scheduler proofs are bounded and split by environment. With every choice free the proof reaches depth 22, which holds no promoted retirement. Promotion is proved only for approximate-mode jobs of one layer with request links that never stall, retirement after an abort is covered and not asserted, and progress is proved only for exact-mode jobs without aborts, with the engines and the SME answering within 2 cycles.
+- No unbounded proof of either unit closed. ``abc pdr`` ran for minutes past depth 24 without a result.
+- The read manager's proof leaves out wrong ``RLAST``, changes of ``TIMEOUT``, the contents of error events and the port timeout. The scheduler proofs leave out matrix and Y values, the information words, rows above 8 layers, the transform-pass hold and resets after the first.
+- ``kt_bp_sched`` refuses at elaboration the sizes at which the proof found the feed sending a freed slot's stale rows again, so no build can reach that case.
+
 Unit notes
 ----------
 
@@ -376,6 +383,31 @@ In adaptive and approximate mode the figures depend on how many steps pass. At 1
    * - ``kt_sched_feed``
      - in-order feed of the SME
 
+The step result buffer holds 32 rows of 640 bits beside the inverse store, because Cholesky and step results share the store's one write port and the step response has no ready. The entry information beside the store (exponents, flags, step error, layer and channel exponents) is kept in flops for 32 entries. The window's two banks serve the feed, the Cholesky request reader and the step reader, at most one reader per bank and cycle, so two readers whose next words share a parity wait for each other. In adaptive mode at S = 12 that is about 24 words per subcarrier at 8 layers and 60 at 16, against 33 and 82 cycles of the Gram array. Full promotion needs 34 and 94 words.
+
+Promotion at the end of a job
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A promoted subcarrier holds its inverse-store entry from its step through its Cholesky inverse until the feed reads it, about 330 cycles at 8 layers (about 90 in the step engine and 250 in the Cholesky engine). The step reader sends one request at a time. In ``top_promotion_rate``, a 24-RB adaptive job at 64 antennas and 8 layers with every step promoted, it starts a step every 35.9 cycles on average, in pace with the Gram array, and at the end of the job the step engine holds it back, not the window. The Gram array delivers the subcarriers at the same pace as in exact mode, so the whole loss lies in the job's last group, whose base arrives five subcarriers before the job's last subcarrier. The figures of this section were read from a trace of ``make test-top_promotion_rate``, with times counted from the arrival of the job's last subcarrier:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycles
+   * - Cholesky inverse of the last base in the store
+     - 139
+   * - first step of the group sent
+     - 140
+   * - last of the 11 steps failed, at the step engine's 26.8 cycles per request (before the shared array, which takes 27.0 per request alone)
+     - 511
+   * - its Cholesky inverse in the store
+     - 767
+   * - last subcarrier fed to the SME (299 in exact mode)
+     - 792
+
+The group's 12 subcarriers leave in order at 24 cycles each once their inverses are known, so the last one leaves 12 x 24 cycles after the base inverse at the earliest, even with no step latency and every promoted inverse ready in advance. The scheduler's own handshakes in this chain take at most about 25 cycles.
+
 Cholesky engine
 ~~~~~~~~~~~~~~~
 
@@ -384,6 +416,8 @@ The Cholesky engine has five cores of 16 complex MAC lanes. Each core interleave
 A MAC lane takes six cycles from its operands to the finished sum. Each 26 x 26 product is formed from four 13 x 13 products of the halves of its operands, and each of the four complex partial products has its own copy of both operand registers. The low-by-low and high-by-high products do not overlap, so the next stage joins them and adds the two cross products to them. The step's sum is kept in carry-save form (sum and carry words) so that no carry chain sits in the accumulation loop, and two half-width adder stages resolve it.
 
 A chained step starts ``MacLatency`` plus one plus the tail latency after its predecessor. The factorization tail takes 11 cycles and the substitution tail 3, so consecutive columns of L start 18 cycles apart and consecutive rows of M 10 cycles apart. Both tails split both operands of their wide products in two, so that no product is wider than 17 x 9 bits (factorization) or 16 x 12 bits (substitution). Two of the four products and the rounding bias do not overlap, so one row of full adders reduces the sum to two words. These words are added as a low and a high part, and the high part is formed for both values of the carry between them. The last stage selects the high part and tests the range. The reciprocal square root goes to every lane, so the factorization tail first copies it into a register per lane and component, in a stage of its own. The pivot test and the normalization share the tail's first stage, which keeps the tail at 11 cycles. For the same reason the MAC's output stage keeps four copies of r 2^k per lane beside the step's tag, one for each multiplier pair of the substitution tail (component and half of the sum).
+
+An engine with fewer lanes would have to fill them better. A lane stands for one row, and a factorization step of column j uses only the U - j lanes on and below the diagonal, so at U = 16 about a third of the lane cycles of the factorization carry a term. Packing two short steps into one pass would need a second read of the L and M RAMs per cycle, a rotator on their words, a tag per lane instead of per step in the tails, and an arbiter that pairs steps whose lane counts fit together. At U of 8 or less half of the lanes of every core are idle, and two matrices could share a core on the two halves of its lanes. Neither has been designed further.
 
 Small-matrix engine and demapper
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -493,6 +527,8 @@ The operand matrices are held in eight banks of half rows (``kt_sme_step_bank``)
      - copy into W and output, one full row per cycle
 
 The wrapper keeps a RAM of up to ``FLOP_MAX_BITS`` bits (4,096 by default) as a flop array, so at that setting every bank above except the base rows is a flop array behind a single read and write port.
+
+The banks hold 576 to 2,304 bits each, and the platform's smallest two-port macro is 32 x 46, so macros would take about 330 mostly empty instances. The banks save the row and column selects of a flop array but not its flops, and the engine keeps 194,962 registers (``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``). The line registers of R' and P and the bypass of R' add about 11.8 kbit of flops. The engine holds two requests at a time and adds no further subcarriers in flight.
 
 Rates
 ^^^^^
@@ -625,7 +661,7 @@ A length change costs stalls only when the next transform is shorter. The shorte
      - the bound in ``doc/arithmetic.rst``
      - ``make test-idft``
 
-Synthesis at the slow ASAP7 corner puts the buffers in RAM macros. The netlist is timed with ideal clocks and wires and without the buffers that layout adds. Hold is not timed at this step, and layout has not been run.
+Synthesis at the slow ASAP7 corner puts the buffers in RAM macros. The netlist is timed with ideal clocks and wires and without the buffers that layout adds. Hold is not timed at this step. The layout of the whole unit is in section "Layout of the units".
 
 The whole unit (``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``) has not been synthesized with 23-bit values. With 21-bit values it met the clock with +27.4 ps in 255,717 cells. We synthesized each stage and the output buffer on their own instead. A unit synthesized alone sees its inputs as chip ports, with a budget of 625 ps and one unbuffered net behind each, so the paths from its inputs to the bank writes and to the headroom are not meaningful there and are left out below. Every path in the table starts at a register or at a RAM macro of the unit.
 
@@ -669,11 +705,25 @@ The whole unit (``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``) has no
      - 5,554
      - ``make synth TOP=kt_idft_out RTL_F=rtl/idft/kt_idft_out_unit.f``, then ``make synth-paths TOP=kt_idft_out``
 
-The two slack columns come from ``synth-paths``, because the worst slack in the summary of a unit alone is that of its input ports. The synthesis estimate is the one of ``synth`` and includes those ports. The equivalence check of the netlist against the RTL has not been run with 23-bit values. With 21-bit values it ended inconclusive after 41 minutes (``EQ_UNIT=kt_idft EQ_F=rtl/idft/kt_idft_unit.f EQ_RESET='rst_n: 0'`` on the equivalence target of ``tools/tools.mk``).
+The two slack columns come from ``synth-paths``, because the worst slack in the summary of a unit alone is that of its input ports. The synthesis estimate is the one of ``synth`` and includes those ports. The equivalence check of the whole netlist against the RTL has not been run with 23-bit values, and its parts are proved only where the RTL is defined (``doc/known_issues.rst``). With 21-bit values it ended inconclusive after 41 minutes (``EQ_UNIT=kt_idft EQ_F=rtl/idft/kt_idft_unit.f EQ_RESET='rst_n: 0'`` on the equivalence target of ``tools/tools.mk``).
 
 The test draws its inputs and bit-true expected outputs with ``dv/unit/idft/idft_cases.py`` into the build folder at test time. The bit-true model ``dv/unit/idft/idft_model.py`` is written from ``doc/arithmetic.rst``. Each of the 53 lengths runs once with Gaussian, noisy 16QAM, full-scale random, constant, impulse or zero input, followed by random lengths with 30% of the input and output cycles stalled.
 
 The IDFT of the C++ model in ``dv/model`` is written separately from the same text. Through ``dv/unit/idft/idft_compare.cpp`` the test requires it to match the Python model on every drawn transform and the design on every output of both builds. The same program writes cases of its own, with expected outputs from the C++ model, in which every length gathers into one output, once below saturation (a single point at 30,000) and twice far above it (full-scale corners in phase, and a full-scale constant). Every length also takes one input that gathers its energy into the partial sums of stage 1, 2 or 3 (a full-scale tone on one butterfly group, low noise elsewhere), and M = 3,072 and 2,700 take one more at stage 3. A third simulation runs them.
+
+The IDFT has 178 multiplier groups, 48 in each of the first three stages and 32 in the last, and its largest partial products are 24 x 11 bits (low part of a lane product) and 23 x 12 bits (low part of the twiddle product). A transform whose radix at a stage is smaller than the stage's lane count leaves the other lanes idle. With 26 macros per bank the IDFT holds 260 RAM macros and a 26-to-1 read select per bank, where a 43-bit macro of 2,048 or 4,096 words would take two or one per bank. The register copies with the ``keep`` attribute cost about 3,100 registers and 2% of the unit's area. A twiddle is held to 3.5 LSB of Q1.19 (2^-17), because the 20-bit table index alone leaves up to 1.6 LSB at that scale.
+
+Beyond ``make test-idft``, the IDFT of the C++ model is held against a direct double-precision transform on seven kinds of input at every length (``make test-model_selftest``), on 424 saturating transforms (``make test-model_idft_saturation``) and on 636 gathered transforms (``make test-model_idft_gathered``).
+
+A smaller IDFT
+^^^^^^^^^^^^^^
+
+A smaller unit would run the stages one after another, in place, on one frame buffer while the other buffer drains the previous transform and fills with the next one. It would take:
+
+- Two buffers of 3,240 x 43 bits, 279 kbit. The architecture's 210 kbit assumes 16-bit I and Q, which the 43-bit buffer words of ``doc/arithmetic.rst`` do not allow.
+- Four points per cycle in each pass, because the up to four passes of a transform must end within the 3,240 cycles of one fill. Each buffer then needs banks that serve four reads and four writes per cycle, for example eight single-port banks with an address map free of conflicts for every radix from 2 to 10, and the engine needs four serial butterflies and four twiddle generators (about today's multipliers).
+- A fill that writes each input point at the address that the drain has just read. The drain reads in output order, so the buffer order is permuted anew for every transform, and a change of length must restart that chain of permutations without a gap. A third buffer (379 kbit in all) avoids the chain, because fill and drain then use separate buffers.
+- Block-floating-point headroom gathered per pass instead of per stage buffer, and checkers rewritten for one shared engine.
 
 Transform pass
 ~~~~~~~~~~~~~~
@@ -838,7 +888,9 @@ The block costs (B/2) U cycles of the lanes. At (64, 16) that is 512 cycles for 
      - none stated
      - ``make test-precoder``
 
-Synthesis of the unit on its own behind its flat-port wrapper at the slow ASAP7 corner (``make synth TOP=precoder_lint_top RTL_F=dv/unit/precoder/precoder_unit_top.f``) gives 149,568 cells, 20,178 of them registers, and 31,351 um^2, with the slot RAMs in 154 RAM macros and the output FIFO in 12 register files. The netlist before placement meets the 3,125 ps clock with 61.5 ps to spare, on a path of the output rounding. The synthesis tool's estimate with wires, clock tree and buffers meets it with 10 ps to spare. Layout has not been run. The elaboration check of the unit alone (``make elab-precoder ELAB_F_precoder=dv/unit/precoder/precoder_unit_top.f TOP=precoder_lint_top``) passes without a warning.
+Synthesis of the unit on its own behind its flat-port wrapper at the slow ASAP7 corner (``make synth TOP=precoder_lint_top RTL_F=dv/unit/precoder/precoder_unit_top.f``) gives 149,568 cells, 20,178 of them registers, and 31,351 um^2, with the slot RAMs in 154 RAM macros and the output FIFO in 12 register files. The netlist before placement meets the 3,125 ps clock with 61.5 ps to spare, on a path of the output rounding. The synthesis tool's estimate with wires, clock tree and buffers meets it with 10 ps to spare. Its layout is in section "Layout of the units". The elaboration check of the unit alone (``make elab-precoder ELAB_F_precoder=dv/unit/precoder/precoder_unit_top.f TOP=precoder_lint_top``) passes without a warning.
+
+The slot RAMs are 32 and 16 words deep, so they fill only part of each 64-word macro (154 macros, 8,691 um^2). The unit reads the lower triangle of X from the full rows that the link delivers. This equals the specification's ``conj(X_ij)`` for every value of the symmetric 18-bit format, and would differ only for a component of -2^17, which no unit produces.
 
 The test draws its inputs with ``dv/unit/precoder/precoder_cases.py`` into the build folder. For each RB it draws a channel of one kind, runs the ingress, Gram and layer-scaling steps of ``doc/arithmetic.rst`` and takes X as the correctly rounded double-precision inverse of A' (of A' plus the loading for a loaded RB). X is therefore a valid inverse in the Cholesky engine's format, but not that engine's bit-true output. One group of 12 RBs takes X instead from the Gram array and Cholesky engine of the C++ model, which loads both of its RBs with identical users. The kinds are:
 
@@ -849,3 +901,241 @@ The test draws its inputs with ``dv/unit/precoder/precoder_cases.py`` into the b
 
 Expected blocks come from ``dv/unit/precoder/precoder_model.py``, written from ``doc/arithmetic.rst``. The C++ model in ``dv/model`` is written separately from the same text, and ``dv/unit/precoder/precoder_compare.cpp`` requires it to give the same blocks as the Python model before the design runs, and the same blocks as the design on the first run of every group afterwards. One group stalls 30% of the cycles of both links and of the output. One job is aborted 400 cycles into its six RBs, and the test requires that the unit goes idle, that at most 8 of its lines leave after the abort, and that the next group is bit-exact. A reset 1,500 cycles into a group of (64, 16) RBs is followed by a new group from the first cycle after it, and every register of the unit starts from a random value.
 
+Synthesis of the units
+----------------------
+
+``make synth`` on the full-size default build, with every unit including the IDFT, the transform pass, the precoder export and its taps, and the small-matrix engine with equalization and steps on one array, gives 4,848,727 cells (833,627 registers) and 1.05 mm^2 of cell and macro area. By the synthesis estimate, which counts wires, the clock tree and the buffers that layout adds, it meets 3,125 ps at the slow corner with 102 ps to spare. The run took 14.8 minutes and 17.6 GB of memory. Timed on the netlist itself with ideal clocks and unbuffered nets, four units miss the clock, and every other unit and the ports meet it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Netlist slack
+     - Worst path and cause
+   * - ``g_idft``
+     - -12,270.1 ps
+     - From the transform's token register (``u_idft.token[67]``) into the shift select of the first stage's banks. One inverter of the smallest size drives 327 loads (1,713 fF) unbuffered, and its output takes 11 ns to switch. Synthesis reports seven such nets and leaves their buffers to layout.
+   * - ``u_bp_sched``
+     - -2,220.0 ps
+     - Not in the ten worst paths of the report, which all lie in the IDFT. Synthesized alone, the scheduler misses by 2,180.3 ps because one window write address drives the address pins of all 150 window macros unbuffered.
+   * - ``g_precoder``
+     - -387.0 ps
+     - Not in the ten worst paths of the report.
+   * - ``u_sme``
+     - -89.3 ps
+     - Not in the ten worst paths of the report. Synthesized alone, the engine misses by 149.4 ps in the first product of the gain (``doc/known_issues.rst``).
+   * - ``u_chol``, ``u_demap``, ``u_gram``, ``u_pack``
+     - +33.8, +67.6, +142.2 and +221.0 ps
+     -
+   * - DMA, ingress, registers, job queue, tile fetch, ports
+     - +700.1 ps or more
+     -
+
+The misses are set by fan-out on unbuffered nets and by ripple chains that the estimate accepts, which layout buffers and resizes. The ten worst paths of the run were listed by ``make synth`` itself.
+
+Each unit below was also synthesized alone, with the command in its row. Such a run has its own synthesis estimate, and the netlist figure is the worst slack of the unit timed with ideal clocks and unbuffered nets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and command
+     - Netlist
+     - Estimate
+     - Worst netlist path
+   * - Scheduler, ``make synth TOP=kt_bp_sched_flat RTL_F=syn/kt_bp_sched_flat.f``
+     - +104.9 ps
+     - +377 ps
+     - Read address of a window bank from the Cholesky request reader.
+   * - Gram array, ``make synth TOP=kt_gram_flat RTL_F=syn/kt_gram_flat.f``
+     - +221.5 ps
+     - +52 ps
+     - Products of the array lanes. The latest path of the estimate is the level-5 adder of the antenna tree.
+   * - Small-matrix engine, ``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``, on the equalization engine alone before equalization and steps shared one array (not run since)
+     - +97.5 ps
+     - +54 ps
+     - The product of the noise term and the diagonal in the gain unit, which is shifted in the same stage. It is the latest path of the estimate too. The product has no stage of its own, because the early output of the gain, which releases a buffer at U = 1, would come a cycle later. The effect on the rate at U = 1 is read from the design and has not been simulated.
+   * - Step engine, synthesized alone behind a wrapper that the shared array has since removed
+     - +83.5 ps
+     - +106 ps
+     - Sum of the three chunk products of a term of F in the initializer, shifted by 2 (17 - qa_i).
+   * - Cholesky core, ``make synth TOP=kt_chol_core RTL_F=syn/kt_chol_core.f PARAMS=Contexts=3``
+     - +121.7 ps
+     - +357 ps
+     - The refined estimate of the reciprocal square root in the factorization tail, an 18 x 19 product of the seed and the Newton factor. The latest path of the estimate is the same.
+   * - Demapper lane, ``make synth TOP=kt_demap_lane RTL_F=syn/kt_demap_lane.f``
+     - +169.0 ps
+     - +314 ps
+     - The input port budget of the unit run. The partial products have 233 ps.
+   * - Demapper, ``make synth TOP=kt_demap_flat RTL_F=syn/kt_demap_flat.f``
+     - +150.3 ps
+     - +228 ps
+     - Partial products of a lane.
+
+The estimate, not the netlist figure, decides how synthesis builds a path. Wherever its estimate still meets the clock it builds the smallest adder, a ripple chain, so the netlist figures are set by chains that the estimate accepts, and they move by 100 ps or more from run to run. The synthesis trades spare time on every path for area down to its estimate margin, so a fix of one path moves the worst netlist path to another adder rather than leaving margin. We keep such chains short in every unit:
+
+- In the step engine every rounding is split into a stage that shifts and saturates and a stage that adds the rounding bit, P is added in two halves, operand selects are registered ahead of the multipliers, and every operand bit of a multiplier drives one multiplier. Each half of each P buffer is written from a register copy of its own. The estimate ranged from +22 to +130 ps between runs that differed only in register copies.
+- The small-matrix engine's lanes register two copies of their operands, and its Y RAM address needs no adder.
+- The demapper's input register and the gain operands of the small-matrix engine load on every cycle, so the handshake from the unit before does not enable several hundred flops.
+- The Gram array registers each beat of its link before writing it into its 115 kbit of operand banks, for the same reason, and its level-5 adder takes its four inputs as two pairs.
+- Every wide product of the Cholesky core's lanes and tails is split in both operands, so that no partial product has an operand wider than 17 bits (13 x 13 in the lanes, 17 x 9 in the factorization tail and 16 x 12 in the substitution tail). Each multiplier reads operand registers of its own, a copy of both MAC operands per complex partial product, four copies of r 2^k per lane, and a stage of copies of the reciprocal square root in the factorization tail.
+
+The Cholesky core takes 53,044 um^2 and 45,500 registers in its unit run. Its worst netlist path lies inside the shared reciprocal square root (``u_factor.u_rsqrt``), and the split products follow at +189.8 ps. A build of the same text with another seed of the synthesis order, outside make, gave +150.3 ps and +316 ps.
+
+The small-matrix engine with equalization and steps on the shared array and banked step storage synthesizes to 1,043,484 cells, 194,994 registers, 55 macros of 32 x 46 and 154,113 um^2 (``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``). The estimate meets 3,125 ps with 19 ps to spare. The netlist misses it in the first product and shift of the gain (``u_gain.raw_term1``), which has 115.1 ps of netlist slack when the gain is synthesized alone. The step sequencer's group plan (+76.8 ps) and the initializer's squares (+50.0 ps) meet the clock in the same run. The plan is made from the group's start rather than from lane to lane, and the squares take the rows as stored, from registers.
+
+Synthesized alone behind its flat-port wrapper (``make synth TOP=kt_pack_flat RTL_F=syn/kt_pack_flat.f``), the packer takes 54,376 cells and 34,847 um^2. Its two ``kt_pack_lines`` queues hold 525-bit lines, which ``kt_fifo`` places in two-port RAMs, and the run was taken with a precoder queue of eight lines. The synthesis estimate meets 3,125 ps with 212 ps to spare. The netlist's worst path runs from the context port, which the wrapper gives an input delay of 625 ps, through the three-operand sum of a layer's LLR base in ``kt_pack_pass``. Paths from the first-beat flag of ``kt_pack_pass`` through its emit decision into the output stage of the line queue miss by up to 114 ps on unbuffered nets of high fanout.
+
+The transform pass synthesized alone with its IDFT (``make synth TOP=kt_dfts_pass RTL_F=rtl/idft/kt_dfts_unit.f``, on the 21-bit IDFT) meets 3,125 ps on its netlist before placement with 14.8 ps to spare (in the IDFT's output normalization) and by the synthesis estimate with 69 ps, with 275,657 cells. Its scratch reader keeps the filled flag of its read slot in a register of its own, found for both next slots and chosen by the slot advance, because the flag lookup ahead of the read enable had missed the clock by 286.9 ps.
+
+The IDFT's slack is small against the spread of synthesis results. With 21-bit values, widening the butterfly hold registers alone moved the worst slack of a path in the output buffer, which that change does not touch, from 143.0 to 96.5 ps, and the worst netlist slack of the last stage moved between -36.5 and +96.1 ps with changes of the lane product split alone (unit runs of ``make synth``). Synthesis of the IDFT reports six nets that drive many register inputs, the largest 370 of them, and leaves their buffers to layout.
+
+Layout of the units
+-------------------
+
+Each unit is synthesized alone and laid out by the stock flow with ``syn/config.mk`` and ``syn/constraints.sdc`` at 3,125 ps, and timed after routing on the extracted wires at the slow (WC) and fast (BC) ASAP7 corners. Every unit is run by ``make pnr PNR_UNITS=<unit>``, with the Gram array at 64 lanes and the Cholesky core with three contexts (``PNR_PARAMS_<unit>`` in the Makefile). The cell count leaves out taps and fill. A routed unit has every signal net with a wire, and the router's rule and antenna counts are zero.
+
+Every row comes from the RTL of this release. The ingress took about 10 minutes with ``JOBS=8`` on an otherwise idle machine, the Gram array about 30 minutes with ``JOBS=2``, the Cholesky core 18.6 minutes and 5.3 GB with ``JOBS=4``, and the IDFT 22.1 minutes and 5.8 GB. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells (macros)
+     - Routing
+     - Setup slack and TNS, WC / BC
+     - Hold slack and TNS, WC / BC
+   * - ``kt_demap_lane``
+     - 24,327 (0)
+     - 28,559 nets, 0 open, 0 rule errors
+     - +738.4 / +1,633.4 ps, TNS 0 / 0
+     - +52.5 / +20.4 ps, TNS 0 / 0
+   * - ``kt_chol_core`` (three contexts)
+     - 334,477 (40)
+     - 391,021 nets, 0 open, 0 rule errors
+     - +860.2 / +1,703.4 ps, TNS 0 / 0
+     - +11.7 / +14.9 ps, TNS 0 / 0
+   * - ``kt_sme_flat`` (equalization and steps on one array), not met
+     - 1,178,117 (55)
+     - 1,247,286 nets, 0 open, 0 rule errors
+     - +309.4 / +1,119.6 ps, TNS 0 / 0
+     - +38.1 / -4.2 ps, TNS 0 / -11.7 ps
+   * - ``kt_pack_flat``
+     - 87,899 (96)
+     - 97,140 nets, 0 open, 0 rule errors
+     - +10.7 / +1,305.4 ps, TNS 0 / 0
+     - +15.5 / +15.2 ps, TNS 0 / 0
+   * - ``kt_dma_wr_flat``
+     - 14,636 (0)
+     - 15,329 nets, 0 open, 0 rule errors
+     - +1,852.5 / +2,164.9 ps, TNS 0 / 0
+     - +12.3 / +34.2 ps, TNS 0 / 0
+   * - ``kt_dfts_pass_flat`` (with its IDFT)
+     - 384,024 (283)
+     - 448,209 nets, 0 open, 0 rule errors
+     - +257.6 / +1,319.4 ps, TNS 0 / 0
+     - +1.9 / +13.9 ps, TNS 0 / 0
+   * - ``kt_dma_rd_flat`` (1,024-bit data)
+     - 19,417 (0)
+     - 20,567 nets, 0 open, 0 rule errors
+     - +1,796.2 / +2,123.4 ps, TNS 0 / 0
+     - +32.0 / +30.5 ps, TNS 0 / 0
+   * - ``kt_ctl_flat`` (registers and job queue)
+     - 28,566 (0)
+     - 29,319 nets, 0 open, 0 rule errors
+     - +1,065.8 / +1,495.8 ps, TNS 0 / 0
+     - +29.8 / +27.6 ps, TNS 0 / 0
+   * - ``kt_bp_sched_flat``
+     - 191,428 (200)
+     - 205,709 nets, 0 open, 0 rule errors
+     - +938.8 / +1,625.7 ps, TNS 0 / 0
+     - +27.1 / +24.2 ps, TNS 0 / 0
+   * - ``kt_precoder_flat``
+     - 184,908 (166)
+     - 217,165 nets, 0 open, 0 rule errors
+     - +665.2 / +1,601.1 ps, TNS 0 / 0
+     - +25.9 / +9.1 ps, TNS 0 / 0
+   * - ``kt_ingress_flat``
+     - 290,101 (36)
+     - 301,002 nets, 0 open, 0 rule errors
+     - +1,387.8 / +1,627.8 ps, TNS 0 / 0
+     - +32.2 / +13.8 ps, TNS 0 / 0
+   * - ``kt_idft_flat``
+     - 336,025 (260)
+     - 396,244 nets, 0 open, 0 rule errors
+     - +334.2 / +1,367.0 ps, TNS 0 / 0
+     - +40.4 / +13.7 ps, TNS 0 / 0
+   * - ``kt_gram_flat`` (64 lanes)
+     - 760,698 (20)
+     - 803,410 nets, 0 open, 0 rule errors
+     - +572.0 / +1,866.9 ps, TNS 0 / 0
+     - +53.5 / +13.5 ps, TNS 0 / 0
+
+The scheduler holds 186 macros of 64 x 64 and 14 of 32 x 46 in a core at 30% utilization (``syn/kt_bp_sched_flat.mk``), about 73,600 um^2 of macros with halos. The platform has no larger two-port macro that routes clean. The 128 x 64 register file has M4 power pins 24 nm from its edge pins, where wide M4 needs 72 nm, and a layout of the window banks alone kept 6,610 rule errors on 128 x 64 macros and routed clean on 64 x 64 ones. The RAM wrapper therefore does not offer that macro, and in the full design the precoder's channel tap FIFO takes 68 macros of 64 x 64 instead of 34 of 128 x 64.
+
+The transform pass holds 260 RAM macros of 128 x 64 and 23 register files of 32 x 46, each with its signal pins along one edge. The macro placer packs them about 2 um apart over the whole die, with a pin edge facing the gap in 220 of the 230 pairs of neighbouring macros, and global routing of that placement stopped on congestion (22,940 overflowing edges), every overflowing gcell within 3 um of a macro and most of them on M6 and M7. ``syn/macro_columns.tcl`` therefore places the macros in columns whose pin edges face channels of standard cells (13 columns of 23 and 7 channels of 42.3 um on a 540 x 540 um die), and the unit routes in 28.5 minutes and 6.1 GB. The IDFT is laid out with the same column placement. The worst setup path of the transform pass at WC runs from the fence tag of the pass into the read slot's filled flags through about 40 hold buffers.
+
+The small-matrix engine is laid out on a die of 600 x 600 um (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``). Its worst hold path at BC runs from the input port ``mat_data[132]`` into the write data of a Y RAM macro, and the others from X RAM entries into their read registers and from a FIFO write pointer into its macro. The hold repair after global routing ended at +14.2 ps on the wires of global routing. The clock tree is built with ``-max_skew 40`` (``syn/kt_sme_flat.mk``) and reaches its 195,099 sinks between 608 and 644 ps at WC and between 373 and 418 ps at BC on the placement, against 507 to 963 ps at WC for the tree built without a limit. The run took 82 minutes with ``JOBS=4`` and 15.8 GB at its peak, in detailed routing.
+
+The packer misses hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a margin, from a line buffer macro's read data through one cell into a FIFO register whose clock arrives about 240 ps later (``make pnr PNR_UNITS=kt_pack_flat`` with the margin removed, 87,855 cells, setup +234.4 / +1,414.5 ps). ``syn/kt_pack_flat.mk`` therefore sets a hold margin of 20 ps for the repair, and the table gives the layout with that margin. The other units are laid out without it.
+
+We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners. The small-matrix engine counts its budgets from the arrival at its earliest register clock pin in each corner instead (``PORT_BUDGET_PER_CORNER=1`` in ``syn/kt_sme_flat.mk``), because its tree is about 235 ps slower at WC than at BC and every input would miss hold at WC by that much.
+
+Equivalence of the routed units
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST`` set to the routed ``6_final.v``, proves five routed units equal to their RTL. The precoder and the scheduler were laid out again on the RTL of this release for the proof, and their layouts match their rows above figure for figure. The rows of the read and write managers and of the packer are the layouts whose netlists were checked.
+
+- ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset.
+- ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles, on the RTL of this release. Its reference no longer holds an unknown constant, because the producer index is now written under one enable with a two-way data select.
+- ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, in 10 s on its 720 output bits. The write manager was laid out again on the RTL of this release for the proof (the row above). Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the skid buffer, at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
+- ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The read manager was laid out again for the proof on the RTL of this release, which keeps a burst's ID after a final beat without ``RLAST`` (the row above). Its reference holds unknown constants of the same form in the request split registers and in the error code and detail of each of the 16 IDs.
+- ``EQ_UNIT=kt_precoder_flat``, with the same reset, in 208 s on its 540 output bits and the 5,892 pins of its 166 RAM macros. Its reference reads an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM. Every read sets the row register to 0, so only its power-up value can select the missing row.
+
+With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer passes in 85 s (668 output bits, 7,872 macro pins), the routed scheduler in 94 s (3,613 output bits, 28,268 macro pins), the routed ingress with 11,533 compare points in under 5 minutes, and the routed Cholesky core in 15 minutes with its synthesis (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``). The packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner.
+
+Netlist of the top
+~~~~~~~~~~~~~~~~~~
+
+``make netlist`` synthesizes the default build with the Gram array at 64 lanes, the smallest that it accepts, with every module kept with its own ports: 4,833,789 cells, 810,948 registers and 1.03 mm^2, in 16.8 minutes and 5.2 GB. ``make netlist-xstart`` starts that netlist from unknown state, and every control output is known through reset and the 80 cycles checked (49 s, 7.4 GB). ``make netlist-test`` runs ``top_smoke`` on it, bit-exact at the ports in 1,169 cycles as on the RTL (149 s, 8.4 GB, about 12 cycles per second). Most of the memory of the flat build goes into the Gram array's operand banks, which synthesis builds as memories. Built as plain registers, the Gram array alone took 1.8 GB where it had run out of 2.5 GB, but a flat top in that form has not been built.
+
+Testbench notes
+---------------
+
+Every test runs in the four-state simulator by default and under Verilator with ``SIM=verilator``. The case tests (``top_corners``, ``top_accuracy``, ``top_accuracy_modes``, ``top_bound``, ``top_boundary_step``, ``top_review_modes``, ``top_llr_order``, ``top_dfts_faded`` and ``top_precoder_conjugate``) take their inputs from ``dv/py/kt_case.py`` with the fixed seed of each case, so ``SEED`` changes only the memory timing and the random start state of these runs, not their data.
+
+The Verilator release in use (5.052) keeps the first of two nonblocking writes to one variable that a suspended process makes in one time step, where the language keeps the last. A testbench driver must therefore write each signal at most once per time step. The task-based drivers of the unit and top-level testbenches were searched by a script for a write after the last wait of a task, and the callers of the seven tasks it found were read.
+
+Verilator compiles every process of the top-level testbench into one C++ coroutine, with the tasks and functions that it calls inlined. The core and job-path tests therefore run in a process each, and the DFT-s-OFDM and precoder tests in one process per group, so the largest coroutine (``top_irq_race``) has about 70,000 lines and the largest generated file, the coverage set-up of the design, is 7.9 MB. The files of the test processes compile without optimization (``dv/tb/kt_tb_opt.mk``), which saves about 5 CPU minutes. With coverage on and ``JOBS=2`` the build took 15.4 minutes, 23.7 CPU minutes, on a loaded machine (``make top-tb SIM=verilator JOBS=2`` with the Verilator flags of ``make coverage``). Without coverage it took 7.5 minutes, 11.7 CPU minutes (``make test-top_smoke SIM=verilator JOBS=2``, which builds the testbench and runs the smoke test). The 32 tests of that build took 684 s in all, against 649 s with the test processes at ``-Os``, and ``top_random`` alone took 7% more CPU time.
+
+Faults are placed as follows:
+
+- ``top_precoder_abort`` places the abort of its two SLVERR kinds from the ports. The failing burst is released only once the write port has stopped and every channel beat of the job's earlier RBs has arrived, and the test fails when those conditions are not met.
+- ``top_stray_beat`` sends beats on IDs with no burst outstanding on both read ports and checks that they are dropped.
+- Resets in the transform pass fall at three points: a few hundred cycles after the first scratch read (``top_dfts_reset``), while the fence waits on held scratch write responses, and while the last LLR row of the pass is written (``top_dfts_reset_points``).
+
+Coverage
+~~~~~~~~
+
+``make coverage`` in the clean-clone ``.ci/run`` took 1,888 s of wall time and 7,009 s of CPU, with the design's files of the optimized Verilator builds compiled at -O1. Each exclusion of ``dv/coverage/exclusions.txt`` names the text of its first line, and of its last line for a range, and ``make coverage`` fails when the source no longer reads so there. Some cover points are reached only in unit tests:
+
+- ``c_beat_stalled`` of the transform pass is hit by ``make coverage COV_TESTS="dfts_pass prec_tap"``, and ``top_dfts_backpressure`` reaches it at the top level (55,878 cycles in the coverage build of the top-level testbench, run alone at seed 1).
+- ``prec_tap`` hits ``c_buffer_full``, ``c_link_held_by_tap`` and ``c_drop_behind_inverse`` of the channel tap, with every line and branch of the tap. The first two cannot be reached from the ports, because a channel stays in the tap buffer only while its subcarrier is between the two taps, where no more than seven channels (224 beats) wait at 64 antennas.
+- ``c_fifo_full`` of the precoder's output buffer is reached by the group ``backlog`` of ``precoder``, whose output is held back for 500 of every 600 cycles.
+- ``c_w_before_aw`` is reached in ``dma_wr``, in a phase where the memory takes W beats before their address and withholds ``AWREADY`` on most cycles.
+
+The reciprocal's clamp never acts on a normalized input, so it carries the assertion ``a_output_not_clamped`` rather than a cover point. The largest result is 2^18 - 4, at an input of 2^17, and ``common_recip`` drives every normalized input.
+
+Mutants
+~~~~~~~
+
+``make mutants`` (``MUTANT_JOBS=4``, in ``.ci/run`` beside the other steps) applies the deliberate test bugs of ``dv/mutants/mutants.tsv`` to copies of the tree and took 1,287 s with the proofs. Rows ``m41`` to ``m78`` were drawn by ``dv/mutants/draw.py`` before any run. After the mutants it runs the proofs of ``dv/mutants/equiv.tsv`` (alone as ``make mutants-equiv``, the longest 384 s for ``m20``), which use the equivalence passes of Yosys on the changed module, flattened with everything below it. Cells of the design and the mutant with the same inputs are merged before SAT is run, so only the logic behind the changed line is proved, and RAMs are merged as whole cells. Each proof shows that the paired signals of the design and the mutant, once equal for two cycles, stay equal, and it takes their equality after reset as given. ``m32``, which ``precoder`` kills, is a control whose proof must fail, and it fails at 4 of 5,095 points.
+
+Seven kills rest on checker assertions alone and not on output data:
+
+- ``m01`` (``a_sum_token_issued`` in ``gram``), because a token left in the array's pipeline from its random start state leaves without having been issued
+- ``m44`` (``a_test_for_busy_buffer``), ``m45`` (``a_norm_sum_from_group``) and ``m47`` (``a_pass_write_from_read``), whose spurious valid right after reset is overwritten before any request uses it
+- ``m26`` (``a_chan_read_in_tile`` in ``ingress``), because the extra read is for a layer pair past the tile and fills layers that the output sets to zero
+- ``m35`` (``a_write_has_source`` in the store checker), because the stray store writes seen in ``sched`` rewrite the same row
+- ``m39`` (``a_core_choice``), because the reversed rotation still serves every request
+
+``m03`` is killed by ``chol_fourstate``, which runs the ``chol_small`` configuration in the four-state simulator from reset alone. Its select reaches one bit past the context number and reads an unknown bit, which the random two-state start of the other Cholesky tests reads as zero.
