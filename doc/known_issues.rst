@@ -1,7 +1,7 @@
 Known issues
 ============
 
-Every open item of the block stands here with its reason, and every figure names the make target that measured it. A failing test listed here still runs in every ``make test`` and is counted as failed, but does not fail the run. ``make mutants`` and ``make coverage`` read the surviving mutants and the missed cover point under "Weaknesses" in the same way. How the units work and the figures of the units that meet their targets are in ``doc/design.rst``.
+Every open item of the block stands here with its reason, and each measured figure names the make target or test that measured it. A failing test listed here still runs in every ``make test`` and is counted as failed, but does not fail the run. ``make mutants`` and ``make coverage`` read the surviving mutants and the missed cover point under "Weaknesses" in the same way. How the units work and the figures of the units that meet their targets are in ``doc/design.rst``.
 
 Failing tests
 -------------
