@@ -66,7 +66,7 @@ module kt_fifo #(
     end
 
     assign out_valid = count != '0;
-    assign out_data  = mem[rd_ptr];
+    assign out_data  = (32'(rd_ptr) < DEPTH) ? mem[rd_ptr] : '0;
 
   end else begin : g_ram
 

@@ -54,9 +54,11 @@ module kt_ram_1r1w #(
     end
 
     // A read of the address written in the same cycle returns the old word.
+    // An address past a depth that is not a power of two reads zero, so that
+    // simulation and every netlist agree there.
     always_ff @(posedge clk) begin
       if (rd_en) begin
-        rd_data <= mem[rd_addr];
+        rd_data <= (32'(rd_addr) < DEPTH) ? mem[rd_addr] : '0;
       end
     end
 
@@ -70,6 +72,7 @@ module kt_ram_1r1w #(
     localparam int COLUMNS = kt_ram_pkg::ceil_div(WIDTH, MACRO_WIDTH);
     localparam int ROWS = kt_ram_pkg::ceil_div(DEPTH, MACRO_DEPTH);
     localparam int ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int ROW_SLOTS = 1 << ROW_WIDTH;
     localparam int WIDE_ADDR_WIDTH = MACRO_ADDR_WIDTH + ROW_WIDTH;
 
     logic [WIDE_ADDR_WIDTH-1:0] wide_rd_addr;
@@ -80,7 +83,7 @@ module kt_ram_1r1w #(
     logic [ROW_WIDTH-1:0] wr_row;
     logic [ROW_WIDTH-1:0] read_row;
     logic [COLUMNS*MACRO_WIDTH-1:0] wide_wr_data;
-    logic [COLUMNS*MACRO_WIDTH-1:0] row_rd_data[ROWS];
+    logic [COLUMNS*MACRO_WIDTH-1:0] row_rd_data[ROW_SLOTS];
 
     assign wide_rd_addr = WIDE_ADDR_WIDTH'(rd_addr);
     assign wide_wr_addr = WIDE_ADDR_WIDTH'(wr_addr);
@@ -137,6 +140,11 @@ module kt_ram_1r1w #(
     end
 
     // READ ROW MUX
+    // The row select is padded to a power of two with rows that read zero.
+    for (genvar r = ROWS; r < ROW_SLOTS; r++) begin : g_empty_row
+      assign row_rd_data[r] = '0;
+    end
+
     always_ff @(posedge clk) begin
       if (rd_en) begin
         read_row <= rd_row;

@@ -54,9 +54,11 @@ module kt_ram_sp #(
       end
     end
 
+    // An address past a depth that is not a power of two reads zero, so that
+    // simulation and every netlist agree there.
     always_ff @(posedge clk) begin
       if (en && !we) begin
-        rdata <= mem[addr];
+        rdata <= (32'(addr) < DEPTH) ? mem[addr] : '0;
       end
     end
 
@@ -70,6 +72,7 @@ module kt_ram_sp #(
     localparam int COLUMNS = kt_ram_pkg::ceil_div(WIDTH, MACRO_WIDTH);
     localparam int ROWS = kt_ram_pkg::ceil_div(DEPTH, MACRO_DEPTH);
     localparam int ROW_WIDTH = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int ROW_SLOTS = 1 << ROW_WIDTH;
     localparam int WIDE_ADDR_WIDTH = MACRO_ADDR_WIDTH + ROW_WIDTH;
 
     logic [WIDE_ADDR_WIDTH-1:0] wide_addr;
@@ -77,7 +80,7 @@ module kt_ram_sp #(
     logic [ROW_WIDTH-1:0] row;
     logic [ROW_WIDTH-1:0] read_row;
     logic [COLUMNS*MACRO_WIDTH-1:0] wide_wdata;
-    logic [COLUMNS*MACRO_WIDTH-1:0] row_rdata[ROWS];
+    logic [COLUMNS*MACRO_WIDTH-1:0] row_rdata[ROW_SLOTS];
 
     assign wide_addr = WIDE_ADDR_WIDTH'(addr);
     assign tile_addr = wide_addr[MACRO_ADDR_WIDTH-1:0];
@@ -153,6 +156,11 @@ module kt_ram_sp #(
     end
 
     // READ ROW MUX
+    // The row select is padded to a power of two with rows that read zero.
+    for (genvar r = ROWS; r < ROW_SLOTS; r++) begin : g_empty_row
+      assign row_rdata[r] = '0;
+    end
+
     always_ff @(posedge clk) begin
       if (en && !we) begin
         read_row <= row;
