@@ -143,7 +143,11 @@ module kt_gram_array
     always_ff @(posedge clk) begin
       left_operand[lane] <= h_store[issue_token.operand][lane%Slots][left_index];
       if (right_index[4]) begin
-        right_operand[lane] <= y_store[issue_token.operand][lane%Slots][right_index[3:0]];
+        if (right_index[3:0] < 4'(KtSymbols)) begin
+          right_operand[lane] <= y_store[issue_token.operand][lane%Slots][right_index[3:0]];
+        end else begin
+          right_operand[lane] <= '0;
+        end
       end else begin
         right_operand[lane] <= h_store[issue_token.operand][lane%Slots][right_index[3:0]];
       end

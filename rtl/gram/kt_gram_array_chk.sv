@@ -1,9 +1,15 @@
 // Assertions for kt_gram_array, attached by bind.
-module kt_gram_array_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic issue_valid,
-    input logic sum_valid
+module kt_gram_array_chk
+  import kt_pkg::*;
+  import kt_gram_pkg::*;
+#(
+    parameter int Groups = 16
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            issue_valid,
+    input logic [Groups-1:0][GramSelW-1:0] issue_right,
+    input logic                            sum_valid
 );
 
   localparam int TokenStages = 7;
@@ -21,5 +27,12 @@ module kt_gram_array_chk (
 
   a_sum_token_issued :
   assert property (sum_valid |-> $past(issue_valid, TokenStages));
+
+  // OPERAND SELECT
+  // A symbol operand past the last symbol reads zero.
+  for (genvar group = 0; group < Groups; group++) begin : g_group
+    a_symbol_in_range :
+    assert property (issue_valid && issue_right[group][4] |-> issue_right[group][3:0] < 4'(KtSymbols));
+  end
 
 endmodule

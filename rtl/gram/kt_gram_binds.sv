@@ -32,9 +32,12 @@ bind kt_gram kt_gram_chk u_gram_chk (
     .read_line   (u_rows.pending.line)
 );
 
-bind kt_gram_array kt_gram_array_chk u_array_chk (
+bind kt_gram_array kt_gram_array_chk #(
+    .Groups(Groups)
+) u_array_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .issue_valid(issue_token.valid),
+    .issue_right(issue_right),
     .sum_valid  (sum_token.valid)
 );

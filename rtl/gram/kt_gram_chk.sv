@@ -143,6 +143,11 @@ module kt_gram_chk
   assert property (mat_valid |-> !$isunknown({mat_is_mf, mat_row, mat_last, mat_data, mat_info}));
 
   // BANKS
+  // Reads by a bank index give zero past the third bank.
+  a_bank_index_range :
+  assert property (bank_tail < 2'(GramBanks) && (!read_en || read_bank < 2'(GramBanks)) &&
+                   (!sum_token.valid || sum_token.bank < 2'(GramBanks)));
+
   a_start_free_bank :
   assert property (start |-> !bank_busy[bank_tail]);
 

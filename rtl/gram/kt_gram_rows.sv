@@ -92,9 +92,15 @@ module kt_gram_rows
   /* verilator lint_on UNUSEDSIGNAL */
   logic queue_pop;
   logic drop_leave;
+  logic head_ready;
+  logic [KtTagW-1:0] head_tag;
   logic [4:0] head_layers;
 
-  assign head_layers = bank_flags[head].layers;
+  // A read by a 2-bit bank index is guarded to the three banks and gives
+  // zero past them, so that simulation and the netlist agree.
+  assign head_ready = (head < 2'(GramBanks)) ? bank_ready[head] : 1'b0;
+  assign head_tag = (head < 2'(GramBanks)) ? bank_flags[head].tag : '0;
+  assign head_layers = (head < 2'(GramBanks)) ? bank_flags[head].layers : '0;
   assign issue = pending.valid && (held < QueueCountW'(QueueDepth));
 
   // A bank is marked taken when its first row starts, because the rows of a
@@ -102,7 +108,7 @@ module kt_gram_rows
   // come back to a bank whose last rows are still queued.
   always_comb begin
     bank_take = '0;
-    if (!pending.valid && bank_ready[head]) begin
+    if (!pending.valid && head_ready) begin
       bank_take[head] = 1'b1;
     end
   end
@@ -112,8 +118,8 @@ module kt_gram_rows
   always_comb begin
     pending_next = pending;
     if (!pending.valid) begin
-      if (bank_ready[head]) begin
-        pending_next = describe(head, head_layers, 5'd0, ctx.abort[bank_flags[head].tag]);
+      if (head_ready) begin
+        pending_next = describe(head, head_layers, 5'd0, ctx.abort[head_tag]);
       end
     end else if (issue) begin
       if (pending.last) begin
@@ -132,7 +138,7 @@ module kt_gram_rows
     end else begin
       pending <= pending_next;
       if (!pending.valid) begin
-        if (bank_ready[head]) begin
+        if (head_ready) begin
           position <= 5'd1;
         end
       end else if (issue) begin
@@ -196,14 +202,21 @@ module kt_gram_rows
   logic [KtMaxLayers-1:0] live1;
   logic [KtLayerExpW-1:0] exp1[KtMaxLayers];
   logic signed [KtShiftW-1:0] mf_exp1;
+  logic [4:0] layers1;
+  logic [KtMaxLayers-1:0] zero1;
+  logic [KtMaxLayers-1:0][KtLayerExpW-1:0] bank_exp1;
+  logic [KtMaxLayers-1:0][KtMantW-1:0] diag1;
 
-
-  assign mf_exp1 = bank_mf_exp[row1.bank];
+  assign layers1 = (row1.bank < 2'(GramBanks)) ? bank_flags[row1.bank].layers : '0;
+  assign zero1 = (row1.bank < 2'(GramBanks)) ? bank_flags[row1.bank].zero_column : '0;
+  assign bank_exp1 = (row1.bank < 2'(GramBanks)) ? bank_exp[row1.bank] : '0;
+  assign diag1 = (row1.bank < 2'(GramBanks)) ? bank_diag[row1.bank] : '0;
+  assign mf_exp1 = (row1.bank < 2'(GramBanks)) ? bank_mf_exp[row1.bank] : '0;
 
   always_comb begin
     for (int layer = 0; layer < KtMaxLayers; layer++) begin
-      live1[layer] = (5'(layer) < bank_flags[row1.bank].layers) && !bank_flags[row1.bank].zero_column[layer];
-      exp1[layer] = bank_exp[row1.bank][layer];
+      live1[layer] = (5'(layer) < layers1) && !zero1[layer];
+      exp1[layer]  = bank_exp1[layer];
     end
   end
 
@@ -230,7 +243,7 @@ module kt_gram_rows
         keep2[column]  <= (KtLayerW'(column) > row1.index) && live1[column] && live1[row1.index];
       end
     end
-    diag2 <= bank_diag[row1.bank][row1.index];
+    diag2 <= diag1[row1.index];
   end
 
   // STAGE 2: first rounding step
@@ -297,11 +310,14 @@ module kt_gram_rows
   kt_gram_info_t info_out;
 
   always_comb begin
-    info_out.flags = bank_flags[entry_out.bank];
-    info_out.layer_exp = bank_exp[entry_out.bank];
-    info_out.noise = bank_noise[entry_out.bank];
-    info_out.noise_exp = bank_noise_exp[entry_out.bank];
-    info_out.mf_exp = bank_mf_exp[entry_out.bank];
+    info_out = '0;
+    if (entry_out.bank < 2'(GramBanks)) begin
+      info_out.flags = bank_flags[entry_out.bank];
+      info_out.layer_exp = bank_exp[entry_out.bank];
+      info_out.noise = bank_noise[entry_out.bank];
+      info_out.noise_exp = bank_noise_exp[entry_out.bank];
+      info_out.mf_exp = bank_mf_exp[entry_out.bank];
+    end
   end
 
   assign mat.valid = queue_valid;

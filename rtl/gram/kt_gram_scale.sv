@@ -151,17 +151,21 @@ module kt_gram_scale
   logic [KtMaxLayers-1:0] in_range;
   logic [KtMaxLayers-1:0] zero_column;
   logic [37:0] nq;
+  logic [4:0] finish_layers;
+  logic [KtMaxLayers-1:0] finish_zero;
 
-
-  assign nq = bank_nq[finish_bank[0]];
+  // bank select, zero past the third bank
+  assign nq = (finish_bank[0] < 2'(GramBanks)) ? bank_nq[finish_bank[0]] : '0;
+  assign finish_layers = (finish_bank[0] < 2'(GramBanks)) ? bank_flags[finish_bank[0]].layers : '0;
+  assign finish_zero = (finish_bank[0] < 2'(GramBanks)) ? bank_flags[finish_bank[0]].zero_column : '0;
 
   always_comb begin
     for (int layer = 0; layer < KtMaxLayers; layer++) begin
-      in_range[layer] = 5'(layer) < bank_flags[finish_bank[0]].layers;
+      in_range[layer] = 5'(layer) < finish_layers;
     end
   end
 
-  assign zero_column = bank_flags[finish_bank[0]].zero_column & in_range;
+  assign zero_column = finish_zero & in_range;
 
   // stage 1: regularized diagonal
   logic signed [KtAccW-1:0] a_diag[KtMaxLayers];
