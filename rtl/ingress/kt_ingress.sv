@@ -20,6 +20,8 @@ module kt_ingress
   // Slot s owns sample bank s. Slots and channel banks are both taken and
   // returned in tile order, so each is a ring. A two-bank tile is announced
   // twice, and the second announcement takes the bank after the first.
+  // A read by a 2-bit slot index is guarded to the three slots and gives
+  // zero past them, so that simulation and the netlist agree.
   ing_tile_t [IngSlots-1:0] slots;
   ing_stats_t [IngSlots-1:0][KtScPerRb-1:0] stats;
   logic [IngSlots-1:0][1:0][IngBankCountW-1:0] chan_count;  // per bank of the tile
@@ -82,9 +84,10 @@ module kt_ingress
   logic free_tile;
   logic free_lower_bank;
   logic [1:0] free_tile_banks;
+  ing_tile_t head_tile;
 
-  assign free_tile_banks = slots[slot_head].two_banks ?
-      2'(free_lower_bank) + 2'(slots[slot_head].upper) : 2'd1;
+  assign head_tile = (slot_head < 2'(IngSlots)) ? slots[slot_head] : '0;
+  assign free_tile_banks = head_tile.two_banks ? 2'(free_lower_bank) + 2'(head_tile.upper) : 2'd1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -156,6 +159,7 @@ module kt_ingress
   logic [5:0] chan0_half_beat;
   logic chan0_upper;
   logic chan0_room;
+  logic [1:0][IngBankCountW-1:0] chan0_count;
 
   always_comb begin
     chan0_slot = '0;
@@ -168,10 +172,10 @@ module kt_ingress
     end
   end
 
-  assign chan0_tile = slots[chan0_slot];
+  assign chan0_tile = (chan0_slot < 2'(IngSlots)) ? slots[chan0_slot] : '0;
+  assign chan0_count = (chan0_slot < 2'(IngSlots)) ? chan_count[chan0_slot] : '0;
   assign chan0_upper = chan0_tile.two_banks && (chan0_route.beat >= 6'd24);
-  assign chan0_room = (!chan0_upper || chan0_tile.upper) &&
-      (chan_count[chan0_slot][chan0_upper] != chan0_tile.chan_expected);
+  assign chan0_room = (!chan0_upper || chan0_tile.upper) && (chan0_count[chan0_upper] != chan0_tile.chan_expected);
   assign chan0_inside = (5'(chan0_route.row) < chan0_tile.layers) &&
       (chan0_route.beat < 6'(6'd12 << chan0_tile.size)) && chan0_room;
   assign chan0_aborted = ctx.abort[chan0_route.tag];
@@ -296,6 +300,7 @@ module kt_ingress
   logic smp0_aborted;
   logic smp0_write;
   logic smp0_error;
+  logic [8:0] smp0_count;
 
   always_comb begin
     smp0_slot = '0;
@@ -308,9 +313,10 @@ module kt_ingress
     end
   end
 
-  assign smp0_tile = slots[smp0_slot];
+  assign smp0_tile = (smp0_slot < 2'(IngSlots)) ? slots[smp0_slot] : '0;
+  assign smp0_count = (smp0_slot < 2'(IngSlots)) ? smp_count[smp0_slot] : '0;
   assign smp0_inside = (smp0_route.row < 4'(KtSymbols)) && (smp0_route.beat < 6'(6'd6 << smp0_tile.size)) &&
-      (smp_count[smp0_slot] != smp0_tile.smp_expected);
+      (smp0_count != smp0_tile.smp_expected);
   assign smp0_aborted = ctx.abort[smp0_route.tag];
   assign smp0_write = smp0_valid && !smp0_aborted && (|smp0_match) && smp0_inside;
   assign smp0_error = smp0_valid && !smp0_aborted && !((|smp0_match) && smp0_inside);
@@ -371,6 +377,7 @@ module kt_ingress
   logic [KtSymbolW-1:0] smp2_symbol;
   logic [1:0][IngMagW-1:0] smp2_mag;
   logic [1:0] smp2_clip;
+  logic [KtSymbols-1:0] smp2_symbol_bit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -397,6 +404,7 @@ module kt_ingress
   logic smp2_keep;
 
   assign smp2_keep = smp2_valid && !ctx.abort[smp2_tag];
+  assign smp2_symbol_bit = KtSymbols'(1) << smp2_symbol;
 
   // STATISTICS AND COUNTS
   always_ff @(posedge clk) begin
@@ -436,12 +444,11 @@ module kt_ingress
             if (smp2_split && (smp2_sc == 4'(index) || smp2_sc + 4'd1 == 4'(index))) begin
               stats[slot][index].smp_mag <= stats[slot][index].smp_mag |
                   smp2_mag[smp2_sc != 4'(index)];
-              stats[slot][index].smp_clip[smp2_symbol] <= stats[slot][index].smp_clip[smp2_symbol] |
-                  smp2_clip[smp2_sc != 4'(index)];
+              stats[slot][index].smp_clip <= stats[slot][index].smp_clip |
+                  (smp2_clip[smp2_sc != 4'(index)] ? smp2_symbol_bit : '0);
             end else if (!smp2_split && smp2_sc == 4'(index)) begin
               stats[slot][index].smp_mag <= stats[slot][index].smp_mag | smp2_mag[0] | smp2_mag[1];
-              stats[slot][index].smp_clip[smp2_symbol] <= stats[slot][index].smp_clip[smp2_symbol] |
-                  (|smp2_clip);
+              stats[slot][index].smp_clip <= stats[slot][index].smp_clip | ((|smp2_clip) ? smp2_symbol_bit : '0);
             end
           end
         end
@@ -458,6 +465,15 @@ module kt_ingress
           (!slots[slot].two_banks || chan_count[slot][1] == slots[slot].chan_expected);
     end
   end
+
+  // HEAD TILE
+  logic head_complete;
+  logic head_lower_complete;
+  ing_stats_t [KtScPerRb-1:0] head_stats;
+
+  assign head_complete = (slot_head < 2'(IngSlots)) ? complete[slot_head] : 1'b0;
+  assign head_lower_complete = (slot_head < 2'(IngSlots)) ? lower_complete[slot_head] : 1'b0;
+  assign head_stats = (slot_head < 2'(IngSlots)) ? stats[slot_head] : '0;
 
   // TILE BUFFERS
   logic [IngBanks-1:0][1:0] chan_read_en;
@@ -507,11 +523,11 @@ module kt_ingress
       .clk                (clk),
       .rst_n              (rst_n),
       .ctx                (ctx),
-      .head               (slots[slot_head]),
+      .head               (head_tile),
       .head_slot          (slot_head),
-      .head_complete      (complete[slot_head]),
-      .head_lower_complete(lower_complete[slot_head]),
-      .head_stats         (stats[slot_head]),
+      .head_complete      (head_complete),
+      .head_lower_complete(head_lower_complete),
+      .head_stats         (head_stats),
       .chan_read_en       (chan_read_en),
       .chan_read_addr     (chan_read_addr),
       .chan_read_data     (chan_read_data),

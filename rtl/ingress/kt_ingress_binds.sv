@@ -9,6 +9,7 @@ bind kt_ingress kt_ingress_chk u_ingress_chk (
     .smp_count    (smp_count),
     .slot_used    (slot_used),
     .chan_used    (chan_used),
+    .slot_head    (slot_head),
     .slot_tail    (slot_tail),
     .tile_accept  (slot_take),
     .upper_take   (upper_take),
@@ -41,5 +42,9 @@ bind kt_ingress_stream kt_ingress_stream_chk u_stream_chk (
     .rst_n      (rst_n),
     .chan_read  (request_next.valid && request_next.chan_en),
     .layer_pair (request_next.layer_pair),
-    .half_layers(head.half_layers)
+    .half_layers(head.half_layers),
+    .chan_land  (landing.valid && landing.chan_en),
+    .chan_bank  (landing.chan_bank),
+    .smp_land   (landing.valid && landing.smp_en),
+    .smp_bank   (landing.smp_bank)
 );

@@ -15,6 +15,7 @@ module kt_ingress_chk
     input logic      [IngSlots-1:0][8:0]                    smp_count,
     input logic      [         1:0]                         slot_used,
     input logic      [         1:0]                         chan_used,
+    input logic      [         1:0]                         slot_head,
     input logic      [         1:0]                         slot_tail,
     input logic                                             tile_accept,
     input logic                                             upper_take,
@@ -80,6 +81,10 @@ module kt_ingress_chk
   a_upper_follows_lower :
   assert property (upper_take |-> newest.valid && newest.two_banks && !newest.upper &&
                    newest.tag == tile_tag && newest.tile == tile_index);
+
+  // Reads by a slot index give zero past the third slot.
+  a_slot_index_range :
+  assert property (slot_head < 2'(IngSlots) && slot_tail < 2'(IngSlots));
 
   a_slot_count :
   assert property (32'(slot_used) == $countones(held));

@@ -200,6 +200,8 @@ module kt_ingress_stream
   logic beat_half;
   logic emit;
   logic sc_load;
+  logic [1:0][KtChnDataW-1:0] landing_chan_data;
+  logic [1:0][KtSmpDataW-1:0] landing_smp_data;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -213,18 +215,18 @@ module kt_ingress_stream
   assign free_tile = landing.valid && landing.free_tile;
   assign free_lower_bank = landing.free_lower;
 
+  // bank select, zero past the third bank
+  assign landing_chan_data = (landing.chan_bank < 2'(IngBanks)) ? chan_read_data[landing.chan_bank] : '0;
+  assign landing_smp_data = (landing.smp_bank < 2'(IngBanks)) ? smp_read_data[landing.smp_bank] : '0;
+
   always_ff @(posedge clk) begin
     if (landing.valid && landing.chan_en) begin
-      hold_h[landing.buffer][landing.half][{
-        landing.layer_pair, 1'b0
-      }] <= chan_read_data[landing.chan_bank][0];
-      hold_h[landing.buffer][landing.half][{
-        landing.layer_pair, 1'b1
-      }] <= chan_read_data[landing.chan_bank][1];
+      hold_h[landing.buffer][landing.half][{landing.layer_pair, 1'b0}] <= landing_chan_data[0];
+      hold_h[landing.buffer][landing.half][{landing.layer_pair, 1'b1}] <= landing_chan_data[1];
     end
     if (landing.valid && landing.smp_en) begin
-      hold_y[landing.buffer][{landing.symbol_pair, 1'b0}] <= smp_read_data[landing.smp_bank][0];
-      hold_y[landing.buffer][{landing.symbol_pair, 1'b1}] <= smp_read_data[landing.smp_bank][1];
+      hold_y[landing.buffer][{landing.symbol_pair, 1'b0}] <= landing_smp_data[0];
+      hold_y[landing.buffer][{landing.symbol_pair, 1'b1}] <= landing_smp_data[1];
     end
   end
 
@@ -241,7 +243,7 @@ module kt_ingress_stream
           2'd1: index = 4'(block);
           default: index = 4'(block >> 1);
         endcase
-        stat = head_stats[index];
+        stat = (index < 4'(KtScPerRb)) ? head_stats[index] : '0;
         flags.tag = head.tag;
         flags.sc = KtScW'({head.tile, 3'd0}) + KtScW'({head.tile, 2'd0}) + KtScW'(index);
         flags.job_last = head.last && index == 4'd11;
