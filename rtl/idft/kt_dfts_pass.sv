@@ -474,7 +474,7 @@ module kt_dfts_pass
       beat_in.lane[k].valid = 1'b1;
       beat_in.lane[k].layer = row_head.layer;
       beat_in.lane[k].modulation = row_modulation;
-      beat_in.lane[k].erase = erased[row_head.layer][row_head.symbol];
+      beat_in.lane[k].erase = 1'(erased[row_head.layer] >> row_head.symbol);
       beat_in.lane[k].x = (k == KtLanesPerBeat - 1) ? '{q: result.im, i: result.re} : held_x[k];
       beat_in.lane[k].mu = param_mu[row_head.layer];
       beat_in.lane[k].scale = param_scale[row_head.layer];

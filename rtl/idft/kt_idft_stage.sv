@@ -104,7 +104,7 @@ module kt_idft_stage
     logic                          rest;
     kept = KtIdftMantW'(value >>> shift);
     below = value & ~({KtIdftAccW{1'b1}} << (shift - 6'd1));
-    half = value[shift-6'd1];
+    half = 1'(value >> (shift - 6'd1));
     rest = below != '0;
     return kept + KtIdftMantW'(half && (rest || kept[0]));
   endfunction
