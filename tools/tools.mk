@@ -76,6 +76,12 @@ endef
 .PHONY: elab synth synth-paths pnr equiv
 
 # ELABORATION CHECK
+# A build also fails on a read whose index can pass the end of its array
+# (SV-276) or always does (SV-250), because simulation gives x there and the
+# netlist any value. elab_gate.py counts these warnings in the log and checks
+# the count against the run record.
+ELAB_BARRED ?= SV-250 SV-276
+
 elab: $(addprefix elab-,$(ELAB_BUILDS))
 
 elab-%:
@@ -85,8 +91,9 @@ elab-%:
 	@gatesyn --run-record $(BUILD_DIR)/elab/$*.run.json lint --top $(TOP) --rules chip --no-latches \
 	  $(if $(CLOCK_GATE),--blackbox $(CLOCK_GATE) --gate $(CLOCK_GATE)) \
 	  $(addprefix -G,$(PARAMS) $(ELAB_PARAMS_$*)) -f $(ELAB_F_$*) > $(BUILD_DIR)/elab/$*.log 2>&1; \
-	  status=$$?; grep -E '^(ERROR|Warning)' $(BUILD_DIR)/elab/$*.log; \
-	  $(RECORD_CHECK) $(BUILD_DIR)/elab/$*.run.json $$status
+	  status=$$?; grep -E '^(ERROR|Warning|Note: \[[A-Z]+-[0-9]+\] [0-9]+ more like these)' $(BUILD_DIR)/elab/$*.log; \
+	  $(RECORD_CHECK) $(BUILD_DIR)/elab/$*.run.json $$status && \
+	  python3 $(TOOLS_DIR)/elab_gate.py $(BUILD_DIR)/elab/$*.log $(BUILD_DIR)/elab/$*.run.json $(ELAB_BARRED)
 
 # SYNTHESIS
 synth:
