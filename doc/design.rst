@@ -174,7 +174,7 @@ Shared blocks
    * - ``kt_lzc``
      - leading-zero count, WIDTH for a zero input
    * - ``kt_ram_sp``
-     - read latency one cycle, no reset of the storage. Up to 4,096 bits in flops, above that ASAP7 fakeram7 tiles under ``KT_RAM_MACROS``, of the macro that tiles the array in the least area with its halo (``kt_ram_pkg::best_macro`` on the wrapper's macro table)
+     - read latency one cycle, no reset of the storage. Up to 4,096 bits in flops, above that ASAP7 fakeram7 tiles under ``KT_RAM_MACROS``, of the macro that tiles the array in the least area with its halo (``kt_ram_pkg::best_macro`` on the wrapper's macro table). An address past ``DEPTH`` reads zero. The row select of a tiling is padded to a power of two with rows that read zero, so the 26 rows of an IDFT bank have a select of 32
    * - ``kt_ram_1r1w``
      - as above with fakeregfile tiles. A read of the address written in the same cycle returns the old word
    * - ``kt_fifo``
