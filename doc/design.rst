@@ -639,34 +639,34 @@ The whole unit (``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``) has no
      - Cells
      - Make target
    * - Stage 0
-     - +140.4 ps, lane accumulator
-     - +2,010 ps
-     - met, 100 ps to spare
-     - 80,337
+     - +100.9 ps, lane accumulator into hold
+     - +2,026 ps
+     - met, 70 ps to spare
+     - 80,246
      - ``make synth TOP=kt_idft_stage RTL_F=rtl/idft/kt_idft_stage_unit.f PARAMS=STAGE=0``, then ``make synth-paths TOP=kt_idft_stage``
    * - Stage 1
-     - +117.5 ps, lane accumulator into hold
-     - +2,047 ps
-     - met, 11 ps to spare
-     - 80,601
+     - +154.2 ps, lane partial product
+     - +2,027 ps
+     - met, 14 ps to spare
+     - 80,654
      - ``make synth TOP=kt_idft_stage RTL_F=rtl/idft/kt_idft_stage_unit.f PARAMS=STAGE=1``, then ``make synth-paths TOP=kt_idft_stage``
    * - Stage 2
-     - +185.7 ps, lane partial product
-     - +2,081 ps
-     - met, 50 ps to spare
-     - 80,667
+     - +158.8 ps, lane partial product
+     - +2,032 ps
+     - met, 44 ps to spare
+     - 80,721
      - ``make synth TOP=kt_idft_stage RTL_F=rtl/idft/kt_idft_stage_unit.f PARAMS=STAGE=2``, then ``make synth-paths TOP=kt_idft_stage``
    * - Stage 3
-     - +102.6 ps, lane partial product
-     - +1,957 ps
-     - met, 83 ps to spare
-     - 57,122
+     - +153.1 ps, lane accumulator
+     - +1,974 ps
+     - met, 47 ps to spare
+     - 57,153
      - ``make synth TOP=kt_idft_stage RTL_F=rtl/idft/kt_idft_stage_unit.f PARAMS=STAGE=3``, then ``make synth-paths TOP=kt_idft_stage``
    * - Output buffer
-     - +58.9 ps, normalization product
-     - +2,408 ps
-     - met, 296 ps to spare
-     - 5,554
+     - +68.3 ps, normalization product
+     - +2,409 ps
+     - met, 250 ps to spare
+     - 5,563
      - ``make synth TOP=kt_idft_out RTL_F=rtl/idft/kt_idft_out_unit.f``, then ``make synth-paths TOP=kt_idft_out``
 
 The two slack columns come from ``synth-paths``, because the worst slack in the summary of a unit alone is that of its input ports. The synthesis estimate is the one of ``synth`` and includes those ports. The equivalence check of the netlist against the RTL has not been run with 23-bit values. With 21-bit values it ended inconclusive after 41 minutes (``EQ_UNIT=kt_idft EQ_F=rtl/idft/kt_idft_unit.f EQ_RESET='rst_n: 0'`` on the equivalence target of ``tools/tools.mk``).
