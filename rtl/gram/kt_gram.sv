@@ -67,7 +67,7 @@ module kt_gram
   logic [GramBanks-1:0] bank_take;
   logic [GramBanks-1:0] bank_release;
   logic [1:0] bank_tail;
-  logic tail_busy;
+  logic [3:0] bank_busy_padded;  // a bank past the third counts as busy
 
   always_comb begin
     case (kind)
@@ -80,9 +80,13 @@ module kt_gram
   assign sc_last = (kind == GRAM_MF) && (line == GramLineW'(KtSymbols - 1)) && line_last;
   assign issue_end = issue_active && sc_last;
   assign start_bank = issue_active ? !issue_bank : issue_bank;
-  // a bank index past the third bank counts as busy
-  assign tail_busy = (bank_tail < 2'(GramBanks)) ? bank_busy[bank_tail] : 1'b1;
-  assign start = (!issue_active || issue_end) && operand_full[start_bank] && !tail_busy;
+
+  always_comb begin
+    bank_busy_padded = '1;
+    bank_busy_padded[GramBanks-1:0] = bank_busy;
+  end
+
+  assign start = (!issue_active || issue_end) && operand_full[start_bank] && !bank_busy_padded[bank_tail];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -143,7 +143,7 @@ module kt_gram_chk
   assert property (mat_valid |-> !$isunknown({mat_is_mf, mat_row, mat_last, mat_data, mat_info}));
 
   // BANKS
-  // Reads by a bank index give zero past the third bank.
+  // Reads by a bank index see padding past the third bank.
   a_bank_index_range :
   assert property (bank_tail < 2'(GramBanks) && (!read_en || read_bank < 2'(GramBanks)) &&
                    (!sum_token.valid || sum_token.bank < 2'(GramBanks)));

@@ -42,6 +42,16 @@ module kt_gram_rows
   } row_t;
 
   typedef struct packed {
+    logic                                    ready;
+    kt_sc_flags_t                            flags;
+    logic [KtMaxLayers-1:0][KtLayerExpW-1:0] exp;
+    logic [KtMaxLayers-1:0][KtNoiseW-1:0]    noise;
+    logic [KtMaxLayers-1:0][KtShiftW-1:0]    noise_exp;
+    logic [KtMaxLayers-1:0][KtMantW-1:0]     diag;
+    logic [KtShiftW-1:0]                     mf_exp;
+  } bank_t;
+
+  typedef struct packed {
     logic [1:0]                 bank;
     logic                       is_mf;
     logic [KtLayerW-1:0]        row;
@@ -92,15 +102,25 @@ module kt_gram_rows
   /* verilator lint_on UNUSEDSIGNAL */
   logic queue_pop;
   logic drop_leave;
-  logic head_ready;
-  logic [KtTagW-1:0] head_tag;
+  bank_t [3:0] banks;
   logic [4:0] head_layers;
 
-  // A read by a 2-bit bank index is guarded to the three banks and gives
-  // zero past them, so that simulation and the netlist agree.
-  assign head_ready = (head < 2'(GramBanks)) ? bank_ready[head] : 1'b0;
-  assign head_tag = (head < 2'(GramBanks)) ? bank_flags[head].tag : '0;
-  assign head_layers = (head < 2'(GramBanks)) ? bank_flags[head].layers : '0;
+  // A 2-bit bank index reads the bank records padded to four entries with
+  // zeros, so that simulation and the netlist agree past the third bank.
+  always_comb begin
+    banks = '0;
+    for (int bank = 0; bank < GramBanks; bank++) begin
+      banks[bank].ready = bank_ready[bank];
+      banks[bank].flags = bank_flags[bank];
+      banks[bank].exp = bank_exp[bank];
+      banks[bank].noise = bank_noise[bank];
+      banks[bank].noise_exp = bank_noise_exp[bank];
+      banks[bank].diag = bank_diag[bank];
+      banks[bank].mf_exp = bank_mf_exp[bank];
+    end
+  end
+
+  assign head_layers = banks[head].flags.layers;
   assign issue = pending.valid && (held < QueueCountW'(QueueDepth));
 
   // A bank is marked taken when its first row starts, because the rows of a
@@ -108,7 +128,7 @@ module kt_gram_rows
   // come back to a bank whose last rows are still queued.
   always_comb begin
     bank_take = '0;
-    if (!pending.valid && head_ready) begin
+    if (!pending.valid && banks[head].ready) begin
       bank_take[head] = 1'b1;
     end
   end
@@ -118,8 +138,8 @@ module kt_gram_rows
   always_comb begin
     pending_next = pending;
     if (!pending.valid) begin
-      if (head_ready) begin
-        pending_next = describe(head, head_layers, 5'd0, ctx.abort[head_tag]);
+      if (banks[head].ready) begin
+        pending_next = describe(head, head_layers, 5'd0, ctx.abort[banks[head].flags.tag]);
       end
     end else if (issue) begin
       if (pending.last) begin
@@ -138,7 +158,7 @@ module kt_gram_rows
     end else begin
       pending <= pending_next;
       if (!pending.valid) begin
-        if (head_ready) begin
+        if (banks[head].ready) begin
           position <= 5'd1;
         end
       end else if (issue) begin
@@ -202,21 +222,13 @@ module kt_gram_rows
   logic [KtMaxLayers-1:0] live1;
   logic [KtLayerExpW-1:0] exp1[KtMaxLayers];
   logic signed [KtShiftW-1:0] mf_exp1;
-  logic [4:0] layers1;
-  logic [KtMaxLayers-1:0] zero1;
-  logic [KtMaxLayers-1:0][KtLayerExpW-1:0] bank_exp1;
-  logic [KtMaxLayers-1:0][KtMantW-1:0] diag1;
 
-  assign layers1 = (row1.bank < 2'(GramBanks)) ? bank_flags[row1.bank].layers : '0;
-  assign zero1 = (row1.bank < 2'(GramBanks)) ? bank_flags[row1.bank].zero_column : '0;
-  assign bank_exp1 = (row1.bank < 2'(GramBanks)) ? bank_exp[row1.bank] : '0;
-  assign diag1 = (row1.bank < 2'(GramBanks)) ? bank_diag[row1.bank] : '0;
-  assign mf_exp1 = (row1.bank < 2'(GramBanks)) ? bank_mf_exp[row1.bank] : '0;
+  assign mf_exp1 = banks[row1.bank].mf_exp;
 
   always_comb begin
     for (int layer = 0; layer < KtMaxLayers; layer++) begin
-      live1[layer] = (5'(layer) < layers1) && !zero1[layer];
-      exp1[layer]  = bank_exp1[layer];
+      live1[layer] = (5'(layer) < banks[row1.bank].flags.layers) && !banks[row1.bank].flags.zero_column[layer];
+      exp1[layer] = banks[row1.bank].exp[layer];
     end
   end
 
@@ -243,7 +255,7 @@ module kt_gram_rows
         keep2[column]  <= (KtLayerW'(column) > row1.index) && live1[column] && live1[row1.index];
       end
     end
-    diag2 <= diag1[row1.index];
+    diag2 <= banks[row1.bank].diag[row1.index];
   end
 
   // STAGE 2: first rounding step
@@ -310,14 +322,11 @@ module kt_gram_rows
   kt_gram_info_t info_out;
 
   always_comb begin
-    info_out = '0;
-    if (entry_out.bank < 2'(GramBanks)) begin
-      info_out.flags = bank_flags[entry_out.bank];
-      info_out.layer_exp = bank_exp[entry_out.bank];
-      info_out.noise = bank_noise[entry_out.bank];
-      info_out.noise_exp = bank_noise_exp[entry_out.bank];
-      info_out.mf_exp = bank_mf_exp[entry_out.bank];
-    end
+    info_out.flags = banks[entry_out.bank].flags;
+    info_out.layer_exp = banks[entry_out.bank].exp;
+    info_out.noise = banks[entry_out.bank].noise;
+    info_out.noise_exp = banks[entry_out.bank].noise_exp;
+    info_out.mf_exp = banks[entry_out.bank].mf_exp;
   end
 
   assign mat.valid = queue_valid;

@@ -151,21 +151,31 @@ module kt_gram_scale
   logic [KtMaxLayers-1:0] in_range;
   logic [KtMaxLayers-1:0] zero_column;
   logic [37:0] nq;
-  logic [4:0] finish_layers;
-  logic [KtMaxLayers-1:0] finish_zero;
+  logic [3:0][37:0] nq_padded;
+  logic [3:0][4:0] layers_padded;
+  logic [3:0][KtMaxLayers-1:0] zero_padded;
 
-  // bank select, zero past the third bank
-  assign nq = (finish_bank[0] < 2'(GramBanks)) ? bank_nq[finish_bank[0]] : '0;
-  assign finish_layers = (finish_bank[0] < 2'(GramBanks)) ? bank_flags[finish_bank[0]].layers : '0;
-  assign finish_zero = (finish_bank[0] < 2'(GramBanks)) ? bank_flags[finish_bank[0]].zero_column : '0;
-
+  // bank records padded to four banks with zeros
   always_comb begin
-    for (int layer = 0; layer < KtMaxLayers; layer++) begin
-      in_range[layer] = 5'(layer) < finish_layers;
+    nq_padded = '0;
+    layers_padded = '0;
+    zero_padded = '0;
+    nq_padded[GramBanks-1:0] = bank_nq;
+    for (int bank = 0; bank < GramBanks; bank++) begin
+      layers_padded[bank] = bank_flags[bank].layers;
+      zero_padded[bank]   = bank_flags[bank].zero_column;
     end
   end
 
-  assign zero_column = finish_zero & in_range;
+  assign nq = nq_padded[finish_bank[0]];
+
+  always_comb begin
+    for (int layer = 0; layer < KtMaxLayers; layer++) begin
+      in_range[layer] = 5'(layer) < layers_padded[finish_bank[0]];
+    end
+  end
+
+  assign zero_column = zero_padded[finish_bank[0]] & in_range;
 
   // stage 1: regularized diagonal
   logic signed [KtAccW-1:0] a_diag[KtMaxLayers];

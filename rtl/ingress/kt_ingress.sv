@@ -20,8 +20,6 @@ module kt_ingress
   // Slot s owns sample bank s. Slots and channel banks are both taken and
   // returned in tile order, so each is a ring. A two-bank tile is announced
   // twice, and the second announcement takes the bank after the first.
-  // A read by a 2-bit slot index is guarded to the three slots and gives
-  // zero past them, so that simulation and the netlist agree.
   ing_tile_t [IngSlots-1:0] slots;
   ing_stats_t [IngSlots-1:0][KtScPerRb-1:0] stats;
   logic [IngSlots-1:0][1:0][IngBankCountW-1:0] chan_count;  // per bank of the tile
@@ -33,6 +31,30 @@ module kt_ingress
   logic [1:0] slot_used;
   logic [1:0] chan_head;
   logic [1:0] chan_used;
+
+  // A 2-bit slot index reads these copies, which are padded to four entries
+  // with zeros, so that simulation and the netlist agree past the third slot.
+  ing_tile_t [3:0] slots_padded;
+  ing_stats_t [3:0][KtScPerRb-1:0] stats_padded;
+  logic [3:0][1:0][IngBankCountW-1:0] chan_count_padded;
+  logic [3:0][8:0] smp_count_padded;
+  logic [3:0] complete_padded;
+  logic [3:0] lower_complete_padded;
+
+  always_comb begin
+    slots_padded = '0;
+    stats_padded = '0;
+    chan_count_padded = '0;
+    smp_count_padded = '0;
+    complete_padded = '0;
+    lower_complete_padded = '0;
+    slots_padded[IngSlots-1:0] = slots;
+    stats_padded[IngSlots-1:0] = stats;
+    chan_count_padded[IngSlots-1:0] = chan_count;
+    smp_count_padded[IngSlots-1:0] = smp_count;
+    complete_padded[IngSlots-1:0] = complete;
+    lower_complete_padded[IngSlots-1:0] = lower_complete;
+  end
 
   // announcement
 
@@ -86,7 +108,7 @@ module kt_ingress
   logic [1:0] free_tile_banks;
   ing_tile_t head_tile;
 
-  assign head_tile = (slot_head < 2'(IngSlots)) ? slots[slot_head] : '0;
+  assign head_tile = slots_padded[slot_head];
   assign free_tile_banks = head_tile.two_banks ? 2'(free_lower_bank) + 2'(head_tile.upper) : 2'd1;
 
   always_ff @(posedge clk) begin
@@ -172,8 +194,8 @@ module kt_ingress
     end
   end
 
-  assign chan0_tile = (chan0_slot < 2'(IngSlots)) ? slots[chan0_slot] : '0;
-  assign chan0_count = (chan0_slot < 2'(IngSlots)) ? chan_count[chan0_slot] : '0;
+  assign chan0_tile = slots_padded[chan0_slot];
+  assign chan0_count = chan_count_padded[chan0_slot];
   assign chan0_upper = chan0_tile.two_banks && (chan0_route.beat >= 6'd24);
   assign chan0_room = (!chan0_upper || chan0_tile.upper) && (chan0_count[chan0_upper] != chan0_tile.chan_expected);
   assign chan0_inside = (5'(chan0_route.row) < chan0_tile.layers) &&
@@ -313,8 +335,8 @@ module kt_ingress
     end
   end
 
-  assign smp0_tile = (smp0_slot < 2'(IngSlots)) ? slots[smp0_slot] : '0;
-  assign smp0_count = (smp0_slot < 2'(IngSlots)) ? smp_count[smp0_slot] : '0;
+  assign smp0_tile = slots_padded[smp0_slot];
+  assign smp0_count = smp_count_padded[smp0_slot];
   assign smp0_inside = (smp0_route.row < 4'(KtSymbols)) && (smp0_route.beat < 6'(6'd6 << smp0_tile.size)) &&
       (smp0_count != smp0_tile.smp_expected);
   assign smp0_aborted = ctx.abort[smp0_route.tag];
@@ -466,15 +488,6 @@ module kt_ingress
     end
   end
 
-  // HEAD TILE
-  logic head_complete;
-  logic head_lower_complete;
-  ing_stats_t [KtScPerRb-1:0] head_stats;
-
-  assign head_complete = (slot_head < 2'(IngSlots)) ? complete[slot_head] : 1'b0;
-  assign head_lower_complete = (slot_head < 2'(IngSlots)) ? lower_complete[slot_head] : 1'b0;
-  assign head_stats = (slot_head < 2'(IngSlots)) ? stats[slot_head] : '0;
-
   // TILE BUFFERS
   logic [IngBanks-1:0][1:0] chan_read_en;
   logic [IngBanks-1:0][IngChanAddrW-1:0] chan_read_addr;
@@ -525,9 +538,9 @@ module kt_ingress
       .ctx                (ctx),
       .head               (head_tile),
       .head_slot          (slot_head),
-      .head_complete      (head_complete),
-      .head_lower_complete(head_lower_complete),
-      .head_stats         (head_stats),
+      .head_complete      (complete_padded[slot_head]),
+      .head_lower_complete(lower_complete_padded[slot_head]),
+      .head_stats         (stats_padded[slot_head]),
       .chan_read_en       (chan_read_en),
       .chan_read_addr     (chan_read_addr),
       .chan_read_data     (chan_read_data),

@@ -82,7 +82,7 @@ module kt_ingress_chk
   assert property (upper_take |-> newest.valid && newest.two_banks && !newest.upper &&
                    newest.tag == tile_tag && newest.tile == tile_index);
 
-  // Reads by a slot index give zero past the third slot.
+  // Reads by a slot index see zeros past the third slot.
   a_slot_index_range :
   assert property (slot_head < 2'(IngSlots) && slot_tail < 2'(IngSlots));
 

@@ -200,8 +200,8 @@ module kt_ingress_stream
   logic beat_half;
   logic emit;
   logic sc_load;
-  logic [1:0][KtChnDataW-1:0] landing_chan_data;
-  logic [1:0][KtSmpDataW-1:0] landing_smp_data;
+  logic [3:0][1:0][KtChnDataW-1:0] chan_data_padded;
+  logic [3:0][1:0][KtSmpDataW-1:0] smp_data_padded;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -215,19 +215,35 @@ module kt_ingress_stream
   assign free_tile = landing.valid && landing.free_tile;
   assign free_lower_bank = landing.free_lower;
 
-  // bank select, zero past the third bank
-  assign landing_chan_data = (landing.chan_bank < 2'(IngBanks)) ? chan_read_data[landing.chan_bank] : '0;
-  assign landing_smp_data = (landing.smp_bank < 2'(IngBanks)) ? smp_read_data[landing.smp_bank] : '0;
+  // bank data padded to four banks with zeros
+  always_comb begin
+    chan_data_padded = '0;
+    smp_data_padded = '0;
+    chan_data_padded[IngBanks-1:0] = chan_read_data;
+    smp_data_padded[IngBanks-1:0] = smp_read_data;
+  end
 
   always_ff @(posedge clk) begin
     if (landing.valid && landing.chan_en) begin
-      hold_h[landing.buffer][landing.half][{landing.layer_pair, 1'b0}] <= landing_chan_data[0];
-      hold_h[landing.buffer][landing.half][{landing.layer_pair, 1'b1}] <= landing_chan_data[1];
+      hold_h[landing.buffer][landing.half][{
+        landing.layer_pair, 1'b0
+      }] <= chan_data_padded[landing.chan_bank][0];
+      hold_h[landing.buffer][landing.half][{
+        landing.layer_pair, 1'b1
+      }] <= chan_data_padded[landing.chan_bank][1];
     end
     if (landing.valid && landing.smp_en) begin
-      hold_y[landing.buffer][{landing.symbol_pair, 1'b0}] <= landing_smp_data[0];
-      hold_y[landing.buffer][{landing.symbol_pair, 1'b1}] <= landing_smp_data[1];
+      hold_y[landing.buffer][{landing.symbol_pair, 1'b0}] <= smp_data_padded[landing.smp_bank][0];
+      hold_y[landing.buffer][{landing.symbol_pair, 1'b1}] <= smp_data_padded[landing.smp_bank][1];
     end
+  end
+
+  // statistics padded to sixteen subcarriers with zeros
+  ing_stats_t [15:0] head_stats_padded;
+
+  always_comb begin
+    head_stats_padded = '0;
+    head_stats_padded[KtScPerRb-1:0] = head_stats;
   end
 
   // subcarrier side information of the two halves, taken when the block starts
@@ -243,7 +259,7 @@ module kt_ingress_stream
           2'd1: index = 4'(block);
           default: index = 4'(block >> 1);
         endcase
-        stat = (index < 4'(KtScPerRb)) ? head_stats[index] : '0;
+        stat = head_stats_padded[index];
         flags.tag = head.tag;
         flags.sc = KtScW'({head.tile, 3'd0}) + KtScW'({head.tile, 2'd0}) + KtScW'(index);
         flags.job_last = head.last && index == 4'd11;
