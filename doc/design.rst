@@ -174,7 +174,7 @@ Shared blocks
    * - ``kt_lzc``
      - leading-zero count, WIDTH for a zero input
    * - ``kt_ram_sp``
-     - read latency one cycle, no reset of the storage. Up to 4,096 bits in flops, above that ASAP7 fakeram7 tiles under ``KT_RAM_MACROS``, of the macro that tiles the array in the least area with its halo (``kt_ram_pkg::best_macro`` on the wrapper's macro table)
+     - read latency one cycle, no reset of the storage. Up to 4,096 bits in flops, above that ASAP7 fakeram7 tiles under ``KT_RAM_MACROS``, of the macro that tiles the array in the least area with its halo (``kt_ram_pkg::best_macro`` on the wrapper's macro table). An address past ``DEPTH`` reads zero. The row select of a tiling is padded to a power of two with rows that read zero, so the 26 rows of an IDFT bank have a select of 32
    * - ``kt_ram_1r1w``
      - as above with fakeregfile tiles. A read of the address written in the same cycle returns the old word
    * - ``kt_fifo``
@@ -675,37 +675,37 @@ The whole unit (``make synth TOP=kt_idft RTL_F=rtl/idft/kt_idft_unit.f``) has no
      - Cells
      - Make target
    * - Stage 0
-     - +140.4 ps, lane accumulator
-     - +2,010 ps
-     - met, 100 ps to spare
-     - 80,337
+     - +100.9 ps, lane accumulator into hold
+     - +2,026 ps
+     - met, 70 ps to spare
+     - 80,246
      - ``make synth TOP=kt_idft_stage RTL_F=rtl/idft/kt_idft_stage_unit.f PARAMS=STAGE=0``, then ``make synth-paths TOP=kt_idft_stage``
    * - Stage 1
-     - +117.5 ps, lane accumulator into hold
-     - +2,047 ps
-     - met, 11 ps to spare
-     - 80,601
+     - +154.2 ps, lane partial product
+     - +2,027 ps
+     - met, 14 ps to spare
+     - 80,654
      - ``make synth TOP=kt_idft_stage RTL_F=rtl/idft/kt_idft_stage_unit.f PARAMS=STAGE=1``, then ``make synth-paths TOP=kt_idft_stage``
    * - Stage 2
-     - +185.7 ps, lane partial product
-     - +2,081 ps
-     - met, 50 ps to spare
-     - 80,667
+     - +158.8 ps, lane partial product
+     - +2,032 ps
+     - met, 44 ps to spare
+     - 80,721
      - ``make synth TOP=kt_idft_stage RTL_F=rtl/idft/kt_idft_stage_unit.f PARAMS=STAGE=2``, then ``make synth-paths TOP=kt_idft_stage``
    * - Stage 3
-     - +102.6 ps, lane partial product
-     - +1,957 ps
-     - met, 83 ps to spare
-     - 57,122
+     - +153.1 ps, lane accumulator
+     - +1,974 ps
+     - met, 47 ps to spare
+     - 57,153
      - ``make synth TOP=kt_idft_stage RTL_F=rtl/idft/kt_idft_stage_unit.f PARAMS=STAGE=3``, then ``make synth-paths TOP=kt_idft_stage``
    * - Output buffer
-     - +58.9 ps, normalization product
-     - +2,408 ps
-     - met, 296 ps to spare
-     - 5,554
+     - +68.3 ps, normalization product
+     - +2,409 ps
+     - met, 250 ps to spare
+     - 5,563
      - ``make synth TOP=kt_idft_out RTL_F=rtl/idft/kt_idft_out_unit.f``, then ``make synth-paths TOP=kt_idft_out``
 
-The two slack columns come from ``synth-paths``, because the worst slack in the summary of a unit alone is that of its input ports. The synthesis estimate is the one of ``synth`` and includes those ports. The equivalence check of the whole netlist against the RTL has not been run with 23-bit values, and its parts are proved only where the RTL is defined (``doc/known_issues.rst``). With 21-bit values it ended inconclusive after 41 minutes (``EQ_UNIT=kt_idft EQ_F=rtl/idft/kt_idft_unit.f EQ_RESET='rst_n: 0'`` on the equivalence target of ``tools/tools.mk``).
+The two slack columns come from ``synth-paths``, because the worst slack in the summary of a unit alone is that of its input ports. The synthesis estimate is the one of ``synth`` and includes those ports. The equivalence check of the whole unit's netlist against the RTL has not been run with 23-bit values. With 21-bit values it ended inconclusive after 41 minutes (``EQ_UNIT=kt_idft EQ_F=rtl/idft/kt_idft_unit.f EQ_RESET='rst_n: 0'`` on the equivalence target of ``tools/tools.mk``). Each stage, the output buffer and the frame buffers, synthesized alone, are proved equal to their RTL with the full claim, in 5 to 100 s each with its synthesis (``make equiv EQ_UNIT=kt_idft_stage EQ_F=syn/kt_idft_flat.f EQ_PARAMS=STAGE=n``, and ``EQ_UNIT=kt_idft_out`` and ``EQ_UNIT=kt_idft_banks`` with the same list).
 
 The test draws its inputs and bit-true expected outputs with ``dv/unit/idft/idft_cases.py`` into the build folder at test time. The bit-true model ``dv/unit/idft/idft_model.py`` is written from ``doc/arithmetic.rst``. Each of the 53 lengths runs once with Gaussian, noisy 16QAM, full-scale random, constant, impulse or zero input, followed by random lengths with 30% of the input and output cycles stalled.
 
