@@ -554,6 +554,21 @@
         watch_prec = cycle;
     end
 
+  // A piece of the write port stop that starts now, with gap open cycles behind it. Once the
+  // failing burst's address is taken, a piece whose gap would come within StopMargin cycles of
+  // the timeout ends early instead, so that the next piece starts StopMargin cycles before it.
+  // The next piece then keeps its full length, because the timeout lies well inside it.
+  localparam int unsigned StopMargin = 100;
+
+  function automatic int unsigned stop_piece(input longint unsigned abort_at, input int unsigned length,
+                                             input int unsigned gap);
+    longint unsigned gap_from = cycle + length;
+    if (abort_at == 0 || abort_at + StopMargin < gap_from || abort_at > gap_from + gap + StopMargin)
+      return length;
+    if (abort_at < cycle + gap + 2 * StopMargin) return length;
+    return int'(abort_at - cycle) - gap - StopMargin;
+  endfunction
+
   // mode_c 0 is exact, 1 adaptive at S = 12 and 2 approximate with one term.
   task automatic precoder_abort_stall_phase(input int unsigned kind, input int unsigned rb,
                                             input int unsigned layers_b, input int unsigned antennas_c,
@@ -620,7 +635,8 @@
 
     // The failing burst is let go from a process of its own while the port is stopped. A write
     // wait of TIMEOUT cycles would end job A with WRITE_ERROR, so under the short TIMEOUT of kind
-    // 1 the port stops in pieces of 3,000 cycles with 16 open cycles between them.
+    // 1 the port stops in pieces of 3,000 cycles with 16 open cycles between them, planned by
+    // stop_piece so that no open cycle comes near the timeout.
     from = cycle;
     fork
       begin
@@ -638,7 +654,11 @@
     if (kind != 1) write_stretch(length, 0);
     else
       do begin
-        write_stretch(wait_cycles - 1000, 0);
+        int unsigned piece = stop_piece(watch_ar == 0 ? 0 : watch_ar + wait_cycles, wait_cycles - 1000, 16);
+        if (piece != wait_cycles - 1000)
+          $display("[tb] write port stop piece cut to %0d cycles, so that the next one holds the timeout at %0d",
+                   piece, watch_ar + wait_cycles);
+        write_stretch(piece, 0);
         u_clkrst.wait_cycles(16);
       end while (cycle < from + length || watch_ar == 0 || cycle < watch_ar + wait_cycles + 2000);
     close_precoder_batch(2_000_000);
