@@ -3,7 +3,8 @@
 FORMAL_PROOFS := sched:bmc sched:progress sched:promote sched:cover_abort sched:cover_promote \
                  dma_rd:cover dma_rd:bmc job_queue:fixed job_queue:reach_reuse job_queue:inductive job_queue:resize \
                  job_queue:reach_four job_queue:reach_wrap job_queue:reach_desc_error job_queue:reach_abort \
-                 fifo:flops fifo:ram skid rd_arb:prove rd_arb:cover regs:prove regs:cover
+                 fifo:flops fifo:ram skid rd_arb:prove rd_arb:cover regs:prove regs:cover \
+                 step_store:bmc
 
 .PHONY: formal
 # sched:progress takes about 400 s of CPU alone, and CI runs the proofs beside coverage and mutants,

@@ -17,6 +17,8 @@ FORMAL_DIR = pathlib.Path(__file__).resolve().parent
 def known_failing(path):
     """Proofs named in the known-issues list as lines "- Proof ``name`` fails ..."."""
     names = set()
+    if not path.exists():
+        return names
     for line in path.read_text().splitlines():
         match = re.match(r"- Proof ``([\w-]+)`` fails", line.strip())
         if match:
