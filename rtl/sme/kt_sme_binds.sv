@@ -112,6 +112,29 @@ bind kt_sme_step_bank kt_sme_step_bank_chk #(
     .read_row  (read_row)
 );
 
+// Checker bind for the P rows of the step storage.
+bind kt_sme_step_store kt_sme_step_store_chk u_sme_step_store_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .p_write       (p_write),
+    .p_write_ok    (p_write_ok),
+    .p_write_buffer(p_write_buffer),
+    .p_write_row   (p_write_row),
+    .p_write_col   (p_write_col),
+    .p_write_end   (p_write_end),
+    .p_write_first (p_write_first),
+    .p_write_data  (p_write_data),
+    .p_rows_written(p_rows_written),
+    .pass_read     (pass_read),
+    .pass_buffer   (pass_buffer),
+    .pass_row      (pass_row),
+    .pass_raw      (pass_raw),
+    .out_read      (out_read),
+    .out_buffer    (out_buffer),
+    .out_row       (out_row),
+    .out_raw       (out_raw)
+);
+
 // Checker bind for the shared product array.
 bind kt_sme_top kt_sme_top_chk u_sme_top_chk (
     .clk       (clk),
