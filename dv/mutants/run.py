@@ -13,6 +13,8 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 COPIED = ["rtl", "dv", "tools", "Makefile"]
 # A kill needs evidence that the simulation ran and failed, not that the build broke.
 RAN = re.compile(r"^\[sim\] simulation ran$", re.M)
+# A test named stem:task is a task of dv/formal/stem.sby, and it kills only with a failed assertion.
+FAILED_ASSERTION = re.compile(r"^ +failed assertion ", re.M)
 
 
 def known_survivors(path):
@@ -66,16 +68,21 @@ def run(row, work, timeout):
             shutil.copy2(source, tree / item)
     if not apply(tree, row):
         return row, "line gone", ""
+    formal = ":" in row["test"]
+    if formal:
+        command = ["python3", "dv/formal/run_formal.py", "--build", "build/formal", "--jobs", "1",
+                   "--timeout", str(timeout), row["test"]]
+    else:
+        command = ["make", "-s", "BUILD_DIR=build", "JOBS=2", f"test-{row['test']}"]
     try:
-        result = subprocess.run(["make", "-s", "BUILD_DIR=build", "JOBS=2", f"test-{row['test']}"], cwd=tree,
-                                capture_output=True, text=True, timeout=timeout)
+        result = subprocess.run(command, cwd=tree, capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return row, "no verdict (wall-clock time-out)", ""
     log = result.stdout + result.stderr
     (work / f"{row['id']}.log").write_text(log)
     if result.returncode == 0:
         return row, "survived", log
-    if RAN.search(log):
+    if (FAILED_ASSERTION if formal else RAN).search(log):
         return row, "killed", log
     return row, "build error", log
 
