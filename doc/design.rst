@@ -263,6 +263,8 @@ The bound checker ``kt_bp_sched_chk`` asserts the same rules in every simulation
 
 The checker ``kt_dma_rd_chk`` asserts the read manager's rules with the same burst model and any ``TIMEOUT``. A change of ``TIMEOUT`` leaves the bursts in flight unjudged.
 
+The step storage (``step_store:bmc``) is proved to depth 10 for P. The harness follows one entry of row 4, the first row that reuses a line register, with its column and buffer free. It checks that every read of that row or column on either port returns the value last written to the entry before its row went to the buffer (``a_pass_read_back``, ``a_out_read_back``), and that rows go to the banks one per cycle as they finish (``a_p_rows_written``). Entries are written at random under the line and term rules of ``kt_sme_step_chk``. Only the followed entry carries a value, which is compared at four of its bits. Synthesis may return anything for a read past the end of an array, while the simulators wrap the index, so the task lets such a read return any value. Other rows, R', W and reads in the cycle their row is written are left out. ``kt_sme_step_store_chk`` asserts the same three properties in every simulation, on every entry and at full width, together with the rules that the harness assumes of the compute side and the read ports.
+
 Unit notes
 ----------
 
