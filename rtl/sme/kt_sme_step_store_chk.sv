@@ -162,8 +162,8 @@ module kt_sme_step_store_chk
   // READ BACK
   // Entry j of row r is (r, j) on and above the diagonal and (j, r) below
   // it. An entry whose row is written in the cycle of the read is left out.
-  kt_cp_t pass_expected[Layers];
-  kt_cp_t out_expected[Layers];
+  kt_cp_t [Layers-1:0] pass_expected;
+  kt_cp_t [Layers-1:0] out_expected;
   logic [Layers-1:0] pass_known;
   logic [Layers-1:0] out_known;
 
