@@ -7,7 +7,6 @@ Failing tests
 -------------
 
 - Test ``top_promotion_rate`` fails, because a 24-RB job at 64 antennas and 8 layers with every step promoted takes 12,804 cycles against 12,321 in exact mode (3.9% more), and the test allows 1% more. The whole loss is in the job's last group. Its 12 subcarriers leave at 24 cycles each once their inverses are known, and the base inverse is in the store 139 cycles after the job's last subcarrier arrives, so the last one cannot leave before 139 + 12 x 24 = 427 cycles. The test allows 123 cycles on top of the 299 of exact mode, which is 422. No change inside the scheduler meets the test, and the trace of the group is in ``doc/design.rst`` (section "Scheduler"). Meeting it needs a shorter Cholesky latency for the base, a faster step engine, or Cholesky inverses computed ahead of the step result.
-- In the read timeout phases of ``top_precoder_abort`` the write port stops in pieces of 3,000 cycles with 16 open cycles between them, because a write wait of ``TIMEOUT`` (4,000) cycles ends the job ahead with ``WRITE_ERROR``. The test relies on the open cycles restarting the block's write wait timers, as the rule of no beat for ``TIMEOUT`` cycles implies. The test takes the abort to fall ``TIMEOUT`` cycles after the failing burst's address handshake and fails when that cycle is not a stopped one. At seed 4 it fell one cycle into the 16 open cycles after the second piece, so the test fails there on its own precondition, while the job ended ``ABORTED`` with detail 3 and every other job was bit-exact. The chance is about 16 in 3,016 per timeout phase. ``make test`` runs seed 1, where it passes.
 
 Missing features
 ----------------
@@ -131,7 +130,7 @@ Tests
 - ``top_rlast`` turns off the RLAST assertion of the read-port checkers for its whole run, because the memory model breaks RLAST on purpose. The count of planted faults that reached the port is checked instead.
 - ``top_abort_wide`` places each timeout abort at the failing burst's address handshake plus ``TIMEOUT`` rather than observing it, and its check on reads of the aborted job fails only on reads after the job's status record, because the specification bounds no earlier ones. A late ``RLAST`` is not among its kinds of failure. ``top_rlast`` and the unit test ``dma_rd`` plant one, on jobs and bursts of their own.
 - ``top_precoder_backpressure``, ``top_precoder_abort`` and ``top_dfts_backpressure`` stop the write port far longer than the 10% of withheld ready that the cycle bound assumes. Every cycle in which the port stood still after a job's count had started is added to that job's bound, so these tests check the bound of the specification plus the stopped time.
-- ``top_precoder_abort`` cannot place the abort of its timeout kind from the ports, because the abort comes ``TIMEOUT`` cycles after the address, so that kind is only checked against the conditions that the two SLVERR kinds are placed by.
+- ``top_precoder_abort`` cannot see the abort of its timeout kind at the ports, so it takes the abort to fall ``TIMEOUT`` cycles after the failing burst's address handshake and cuts the write port's stop pieces so that this cycle lies inside one, at least 100 cycles from either end. A handshake more than about 3,900 cycles before the port stops could not be placed that way, and the test then fails. Seeds 1 to 10 pass (``make test-top_precoder_abort SEED=n``).
 - In ``top_precoder`` at ``SEED=3`` the first job (32 antennas, 16 layers, 4 RBs) took 16,609 cycles against its cycle bound of 17,408 (95.4%), the closest any job came to its bound in a sweep of the top-level tests at seeds 2 and 3. A short 16-layer job with more write backpressure could exceed the bound.
 - The scratch fence monitor counts a scratch write burst as answered once its address is ``TIMEOUT`` cycles old, while the block times the response from the burst's last data beat. A scratch read issued in between is not reported.
 - After a scratch write error the scratch bytes of the failed burst's 4 KB page are not known, so the model claims no LLR of a row that reads that page. ``top_dfts_errors`` checks that every such LLR is written exactly once, not its value.
@@ -146,7 +145,7 @@ Tests
 Mutants and cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make mutants`` kills 59 of the 68 deliberate test bugs of ``dv/mutants/mutants.tsv``. It fails on a survivor that is not listed here, and on more than two waivers. A proof claimed here counts only when ``dv/mutants/equiv.tsv`` holds it.
+``make mutants`` kills 60 of the 68 deliberate test bugs of ``dv/mutants/mutants.tsv``. It fails on a survivor that is not listed here, and on more than two waivers. A proof claimed here counts only when ``dv/mutants/equiv.tsv`` holds it.
 
 - Mutant ``m20`` is proved equivalent, because the changed comparison differs only at a pivot of exactly 16 bits, where both forms give a shift of zero (``kt_chol_factor``).
 - Mutant ``m30`` is proved equivalent, because the wrong reset value of the packer's request-shown flag lasts into the first cycle after reset only, when the request register is empty by its own reset (``kt_pack``). The flag (``req_shown_q``) is left unpaired in the table, and ``wr.req_valid`` is the only point left to SAT.
@@ -156,7 +155,7 @@ Mutants and cover points
 - Mutant ``m70`` is proved equivalent, because a wider cast of one term of the upper half sum gives the same value.
 - Mutant ``m23`` is waived as equivalent by reasoning. It widens the lane array of the demapper's FIFO word from four lanes to six, and the two added lanes are never written or read. The wider word moves ``kt_fifo`` from flops to its RAM path, and ``make formal`` proves the same count, ready, valid and word order at the ports of both paths (``fifo:flops``, ``fifo:ram``). The equivalence passes cannot pair the two paths register for register, and the proof of ``kt_demap`` ended without a result after 6 minutes under a 6 GB memory limit, so it is not in ``dv/mutants/equiv.tsv``.
 - Mutant ``m50`` is waived as equivalent by reasoning. It gives the slot state array of ``kt_sme_step_load`` a third entry that no index reaches, so the design is unchanged, and the equivalence proof of the module did not finish within 1,200 s.
-- Mutant ``m74`` survives: it indexes the four P line registers of ``kt_sme_step_store`` with three bits of the write index instead of two. ``make test-sme_step`` starts the engine from a random two-state value, and both simulators then take an index past the end of that array modulo its size, so the mutant writes and reads exactly the rows that the design does, and no check on the design's signals can tell them apart. ``make lint`` refuses the mutant (Verilator's WIDTHTRUNC on the index), but the mutant run counts failed simulations only. It is neither proved equivalent nor waived.
+- Mutant ``m74`` is killed only by the bounded proof ``step_store:bmc``, because both simulators take an index past the end of the four P line registers modulo their count, so no simulation can tell the mutant from the design. The proof follows one entry of row 4 to depth 10, compares four of its bits, writes zero to every other entry and leaves out R', W and reads in the cycle their row is written. That the store never looks at the data it holds is reasoned, not proved. ``kt_sme_step_store_chk`` asserts the same read-back in every simulation at full width, but cannot catch ``m74`` either.
 - Rows ``m24`` and ``m14`` plant their faults in modules that two units share (``kt_dma_port_timeout`` and ``kt_grant``), while only ``dma_rd`` and ``dma_fetch`` run against them.
 - Seven kills rest on checker assertions alone and not on output data: ``m01``, ``m26``, ``m35``, ``m39``, ``m44``, ``m45`` and ``m47`` (``doc/design.rst``, section "Testbench notes").
 
