@@ -15,6 +15,8 @@ module kt_chol
   localparam int Units = Cores * Contexts;
   localparam int UnitW = (Units > 1) ? $clog2(Units) : 1;
   localparam int CoreW = (Cores > 1) ? $clog2(Cores) : 1;
+  localparam int UnitSlots = 1 << UnitW;
+  localparam int CoreSlots = 1 << CoreW;
   localparam int ExpBias = 34;
   localparam int DoneDepth = 4;  // finished inverses waiting for the response port
 
@@ -57,20 +59,6 @@ module kt_chol
   logic     [     SxW-1:0] core_sx       [Cores] [Contexts];
   kt_cm18_t [   Lanes-1:0] core_x_data   [Cores];
 
-  logic     [   Units-1:0] unit_done;
-  logic     [   Units-1:0] unit_loaded;
-  logic     [   Units-1:0] unit_failed;
-  logic     [     SxW-1:0] unit_sx       [Units];
-
-  always_comb begin
-    for (int u = 0; u < Units; u++) begin
-      unit_done[u] = core_done[u%Cores][u/Cores];
-      unit_loaded[u] = core_loaded[u%Cores][u/Cores];
-      unit_failed[u] = core_failed[u%Cores][u/Cores];
-      unit_sx[u] = core_sx[u%Cores][u/Cores];
-    end
-  end
-
   // INPUT
   // Each request loads into the spare A' buffer of a core, the cores taking turns. One idle cycle
   // after each request lets the chosen core mark its spare buffer taken before the next choice.
@@ -84,23 +72,40 @@ module kt_chol
   logic req_fire;
   logic [CoreW-1:0] req_core;
 
+  // Core flags are read through copies padded with zeros to a power of two, because a core
+  // index past the last core must read the same in simulation and in the netlist.
+  logic [CoreSlots-1:0] free_padded;
+  logic [CoreSlots-1:0] starving_padded;
+
+  always_comb begin
+    free_padded = '0;
+    starving_padded = '0;
+    for (int g = 0; g < Cores; g++) begin
+      free_padded[g] = core_free[g];
+      starving_padded[g] = core_starving[g];
+    end
+  end
+
   // a core with an idle context goes first
   always_comb begin
-    int   candidate;
-    logic urgent;
+    int               candidate;
+    logic [CoreW-1:0] core;
+    logic             urgent;
     pick_valid = 1'b0;
     pick_core  = '0;
     candidate  = 0;
+    core       = '0;
     urgent     = 1'b0;
     for (int offset = 1; offset <= Cores; offset++) begin
       candidate = int'(last_core) + offset;
       if (candidate >= Cores) begin
         candidate = candidate - Cores;
       end
-      if ((core_free[candidate] && !pick_valid) || (core_starving[candidate] && !urgent)) begin
+      core = CoreW'(candidate);
+      if ((free_padded[core] && !pick_valid) || (starving_padded[core] && !urgent)) begin
         pick_valid = 1'b1;
-        pick_core  = CoreW'(candidate);
-        urgent     = core_starving[candidate];
+        pick_core  = core;
+        urgent     = starving_padded[core];
       end
     end
   end
@@ -173,6 +178,33 @@ module kt_chol
     end
   end
 
+  // UNIT RECORDS
+  // padded with zeros to a power of two, so that a unit index past the last unit reads zero
+  typedef struct packed {
+    logic             done;
+    logic             loaded;
+    logic             failed;
+    logic [SxW-1:0]   sx;
+    kt_gram_info_t    info;
+    logic [5:0]       slot;
+  } unit_record_t;
+
+  unit_record_t units[UnitSlots];
+
+  always_comb begin
+    for (int u = 0; u < UnitSlots; u++) begin
+      units[u] = '0;
+    end
+    for (int u = 0; u < Units; u++) begin
+      units[u].done = core_done[u%Cores][u/Cores];
+      units[u].loaded = core_loaded[u%Cores][u/Cores];
+      units[u].failed = core_failed[u%Cores][u/Cores];
+      units[u].sx = core_sx[u%Cores][u/Cores];
+      units[u].info = unit_info[u];
+      units[u].slot = unit_slot[u];
+    end
+  end
+
   // CORES
   logic [UnitW-1:0] stream_unit;
   logic [IdxW-1:0] stream_row;
@@ -237,18 +269,21 @@ module kt_chol
   done_entry_t queue_out;
 
   always_comb begin
-    int candidate;
+    int               candidate;
+    logic [UnitW-1:0] unit;
     done_pick_valid = 1'b0;
     done_pick_unit  = '0;
     candidate       = 0;
+    unit            = '0;
     for (int offset = Units; offset >= 1; offset--) begin
       candidate = int'(last_accept) + offset;
       if (candidate >= Units) begin
         candidate = candidate - Units;
       end
-      if (unit_done[candidate]) begin
+      unit = UnitW'(candidate);
+      if (units[unit].done) begin
         done_pick_valid = 1'b1;
-        done_pick_unit  = UnitW'(candidate);
+        done_pick_unit  = unit;
       end
     end
   end
@@ -266,11 +301,11 @@ module kt_chol
 
   always_comb begin
     queue_in.unit   = accept_unit;
-    queue_in.info   = unit_info[accept_unit];
-    queue_in.slot   = unit_slot[accept_unit];
-    queue_in.loaded = unit_loaded[accept_unit];
-    queue_in.failed = unit_failed[accept_unit];
-    queue_in.sx     = unit_sx[accept_unit];
+    queue_in.info   = units[accept_unit].info;
+    queue_in.slot   = units[accept_unit].slot;
+    queue_in.loaded = units[accept_unit].loaded;
+    queue_in.failed = units[accept_unit].failed;
+    queue_in.sx     = units[accept_unit].sx;
   end
 
   /* verilator lint_off PINCONNECTEMPTY */

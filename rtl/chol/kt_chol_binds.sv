@@ -1,6 +1,7 @@
 // Checker binds for the Cholesky engine.
 bind kt_chol kt_chol_chk #(
-    .Cores(Cores)
+    .Cores   (Cores),
+    .Contexts(Contexts)
 ) u_chol_chk (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -17,6 +18,9 @@ bind kt_chol kt_chol_chk #(
     .core_starving(core_starving),
     .pick_valid   (pick_valid),
     .pick_core    (pick_core),
+    .last_accept  (last_accept),
+    .accept_valid (accept_valid),
+    .accept_unit  (accept_unit),
     .rsp_valid    (rsp.valid),
     .rsp_ready    (rsp.ready),
     .rsp_slot     (rsp.slot),
@@ -33,6 +37,8 @@ bind kt_chol_core kt_chol_core_chk #(
 ) u_core_chk (
     .clk          (clk),
     .rst_n        (rst_n),
+    .adopt_valid  (adopt_valid),
+    .adopt_ctx    (adopt_ctx),
     .grant_valid  (grant_valid),
     .grant_ctx    (grant_ctx),
     .grant_step   (grant_step),

@@ -2,8 +2,11 @@
 module kt_chol_chk
   import kt_pkg::*;
 #(
-    parameter  int Cores = 5,
-    localparam int CoreW = (Cores > 1) ? $clog2(Cores) : 1
+    parameter  int Cores    = 5,
+    parameter  int Contexts = 3,
+    localparam int CoreW    = (Cores > 1) ? $clog2(Cores) : 1,
+    localparam int Units    = Cores * Contexts,
+    localparam int UnitW    = (Units > 1) ? $clog2(Units) : 1
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -20,6 +23,9 @@ module kt_chol_chk
     input logic                       core_starving[Cores],
     input logic                       pick_valid,
     input logic        [   CoreW-1:0] pick_core,
+    input logic        [   UnitW-1:0] last_accept,
+    input logic                       accept_valid,
+    input logic        [   UnitW-1:0] accept_unit,
     input logic                       rsp_valid,
     input logic                       rsp_ready,
     input logic        [         5:0] rsp_slot,
@@ -135,6 +141,17 @@ module kt_chol_chk
 
   a_req_slot_free :
   assert property (req_fire && req_last |-> !pending[req_slot]);
+
+  // INDEX RANGES
+  // Core flags and unit records read zero past their last entry.
+  a_last_core_range :
+  assert property (int'(last_core) < Cores);
+
+  a_last_accept_range :
+  assert property (int'(last_accept) < Units);
+
+  a_accept_unit_range :
+  assert property (accept_valid |-> int'(accept_unit) < Units);
 
   // COVERAGE
   c_loaded :

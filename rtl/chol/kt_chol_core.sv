@@ -38,6 +38,7 @@ module kt_chol_core
   localparam int Depth = Contexts << IdxW;
   localparam int AddrW = $clog2(Depth);
   localparam int SelW = (Contexts > 1) ? $clog2(Contexts) : 1;
+  localparam int ContextSlots = 1 << SelW;
   localparam int Buffers = Contexts + 1;  // A' buffers, one of them for the next matrix
   localparam int BufW = $clog2(Buffers);
   localparam int ADepth = Buffers << IdxW;
@@ -86,6 +87,37 @@ module kt_chol_core
   logic x_full[Contexts];  // X of the previous matrix not yet sent
   logic [RkW-1:0] pivot_rk[Contexts][Lanes];
   logic [SxW-1:0] sx[Contexts];
+
+  // Fields that a context index selects are read through a copy padded with zeros to a power of
+  // two, so that an index past the last context reads zero in simulation and in the netlist.
+  typedef struct packed {
+    logic [BufW-1:0]           buffer;
+    logic [CountW-1:0]         layers;
+    logic                      attempt;
+    logic [CountW-1:0]         columns;
+    logic [CountW-1:0]         rows;
+    logic [IdxW-1:0]           index;
+    logic [Lanes-1:0][RkW-1:0] pivot_rk;
+    logic [SxW-1:0]            sx;
+  } context_view_t;
+
+  context_view_t [ContextSlots-1:0] view;
+
+  always_comb begin
+    view = '0;
+    for (int c = 0; c < Contexts; c++) begin
+      view[c].buffer = buffer[c];
+      view[c].layers = layers[c];
+      view[c].attempt = attempt[c];
+      view[c].columns = columns[c];
+      view[c].rows = rows[c];
+      view[c].index = index[c];
+      for (int lane = 0; lane < Lanes; lane++) begin
+        view[c].pivot_rk[lane] = pivot_rk[c][lane];
+      end
+      view[c].sx = sx[c];
+    end
+  end
 
   // tail events
   logic factor_done;
@@ -148,7 +180,7 @@ module kt_chol_core
     end else begin
       if (adopt_valid) begin
         spare_taken <= 1'b0;
-        spare <= buffer[adopt_ctx[SelW-1:0]];
+        spare <= view[adopt_ctx[SelW-1:0]].buffer;
       end
       if (load_valid && load_first) begin
         spare_taken  <= 1'b1;
@@ -401,19 +433,19 @@ module kt_chol_core
     logic [IdxW-1:0] grant_index;
     logic [IdxW-1:0] top;
     grant_tag.ctx = grant_ctx;
-    grant_tag.layers = layers[grant_ctx[SelW-1:0]];
-    grant_tag.loaded = attempt[grant_ctx[SelW-1:0]];
-    grant_tag.sx = sx[grant_ctx[SelW-1:0]];
+    grant_tag.layers = view[grant_ctx[SelW-1:0]].layers;
+    grant_tag.loaded = view[grant_ctx[SelW-1:0]].attempt;
+    grant_tag.sx = view[grant_ctx[SelW-1:0]].sx;
     grant_tag.step = grant_step;
-    top = IdxW'(layers[grant_ctx[SelW-1:0]] - 1'b1);
+    top = IdxW'(view[grant_ctx[SelW-1:0]].layers - 1'b1);
     unique case (grant_step)
-      KT_STEP_FACTOR: grant_index = IdxW'(columns[grant_ctx[SelW-1:0]]);
-      KT_STEP_SUBST: grant_index = IdxW'(rows[grant_ctx[SelW-1:0]]);
+      KT_STEP_FACTOR: grant_index = IdxW'(view[grant_ctx[SelW-1:0]].columns);
+      KT_STEP_SUBST: grant_index = IdxW'(view[grant_ctx[SelW-1:0]].rows);
       KT_STEP_DIAG: grant_index = '0;
-      default: grant_index = index[grant_ctx[SelW-1:0]];
+      default: grant_index = view[grant_ctx[SelW-1:0]].index;
     endcase
     grant_tag.index = grant_index;
-    grant_tag.rk = pivot_rk[grant_ctx[SelW-1:0]][grant_index];
+    grant_tag.rk = view[grant_ctx[SelW-1:0]].pivot_rk[grant_index];
 
     unique case (grant_step)
       KT_STEP_DIAG: begin
@@ -447,7 +479,7 @@ module kt_chol_core
   always_ff @(posedge clk) begin
     if (grant_valid) begin
       seq_tag <= grant_tag;
-      seq_a_addr <= {buffer[grant_ctx[SelW-1:0]], grant_tag.index};
+      seq_a_addr <= {view[grant_ctx[SelW-1:0]].buffer, grant_tag.index};
       seq_k <= grant_k_first;
       seq_k_last <= grant_k_last;
       seq_mac <= grant_mac;

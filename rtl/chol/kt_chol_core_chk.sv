@@ -7,6 +7,8 @@ module kt_chol_core_chk
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
+    input logic                                     adopt_valid,
+    input logic          [CtxIdW-1:0]               adopt_ctx,
     input logic                                     grant_valid,
     // checks read parts of the tag, the context and the address
     /* verilator lint_off UNUSEDSIGNAL */
@@ -122,6 +124,18 @@ module kt_chol_core_chk
   // SEQUENCER
   a_grant_when_free :
   assert property (grant_valid |-> !seq_busy || seq_ending);
+
+  // CONTEXT INDICES
+  // Fields selected by a context index, and the columns waiting in the factorization tail, read
+  // zero past the last context.
+  a_adopt_ctx_range :
+  assert property (adopt_valid |-> int'(adopt_ctx) < Contexts);
+
+  a_grant_ctx_range :
+  assert property (grant_valid |-> int'(grant_ctx) < Contexts);
+
+  a_factor_ctx_range :
+  assert property (factor_done |-> int'(factor_ctx) < Contexts);
 
   // CONTEXT BOOKKEEPING
   for (genvar c = 0; c < Contexts; c++) begin : g_context

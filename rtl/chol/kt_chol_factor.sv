@@ -37,6 +37,7 @@ module kt_chol_factor
   localparam int MantMax = (1 << (KtMantW - 1)) - 1;
   localparam int LzcW = $clog2(PivotW + 1);
   localparam int SelW = (Contexts > 1) ? $clog2(Contexts) : 1;
+  localparam int ContextSlots = 1 << SelW;
 
   typedef logic signed [CW-1:0] column_t;
   typedef logic signed [ShiftedW-1:0] shifted_t;
@@ -159,6 +160,7 @@ module kt_chol_factor
   // first, and keep stops synthesis from merging the copies. The column of the step is read from
   // its context in the same stage.
   (* keep *) logic [RW-1:0] r8[Lanes][2];
+  shifted_t [1:0] column_padded[ContextSlots][Lanes];  // zero past the last context
   shifted_t [1:0] column8[Lanes];
   logic valid8;
   pivot_tag_t tag8;
@@ -172,6 +174,17 @@ module kt_chol_factor
     end
   end
 
+  always_comb begin
+    for (int slot = 0; slot < ContextSlots; slot++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        column_padded[slot][lane] = '0;
+      end
+    end
+    for (int c = 0; c < Contexts; c++) begin
+      column_padded[c] = column[c];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rsqrt_valid) begin
       for (int lane = 0; lane < Lanes; lane++) begin
@@ -179,7 +192,7 @@ module kt_chol_factor
           r8[lane][part] <= rsqrt_out;
         end
       end
-      column8 <= column[tag7.ctx[SelW-1:0]];
+      column8 <= column_padded[tag7.ctx[SelW-1:0]];
       tag8 <= tag7;
       rk8 <= RkW'(rsqrt_out) << tag7.k;
     end
