@@ -415,9 +415,9 @@ module kt_sme
     pipe_meta[0].job_last <= comp_info.job_last && last_beat;
     pipe_meta[0].layers <= comp_info.layers;
     pipe_meta[0].erase_all <= comp_info.clip_channel || comp_info.failed
-        || comp_info.clip_sample[symbol];
+        || 1'(comp_info.clip_sample >> symbol);
     pipe_meta[0].erase_all_odd <= comp_info.clip_channel || comp_info.failed
-        || comp_info.clip_sample[symbol+1'b1];
+        || 1'(comp_info.clip_sample >> (symbol + 1'b1));
     pipe_meta[0].zero_column <= comp_info.zero_column;
     for (int s = 1; s <= LaneLatency; s++) begin
       pipe_meta[s] <= pipe_meta[s-1];
