@@ -413,6 +413,8 @@ Cholesky engine
 
 The Cholesky engine has five cores of 16 complex MAC lanes. Each core interleaves three matrices and a spare input buffer, runs the factorization and substitution chains side by side, and hands finished inverses to a four-entry completion queue, so inverses leave in completion order. Up to 20 matrices are in the engine, and the scheduler's 16 inverse-store entries bound that further.
 
+Reads by a core, unit or context index go through copies padded with zeros to a power of two (8 cores, 16 units, 4 contexts), because five cores, 15 units and three contexts leave codes of the index unused. The padding adds no register, and the checkers assert that no index reaches it.
+
 A MAC lane takes six cycles from its operands to the finished sum. Each 26 x 26 product is formed from four 13 x 13 products of the halves of its operands, and each of the four complex partial products has its own copy of both operand registers. The low-by-low and high-by-high products do not overlap, so the next stage joins them and adds the two cross products to them. The step's sum is kept in carry-save form (sum and carry words) so that no carry chain sits in the accumulation loop, and two half-width adder stages resolve it.
 
 A chained step starts ``MacLatency`` plus one plus the tail latency after its predecessor. The factorization tail takes 11 cycles and the substitution tail 3, so consecutive columns of L start 18 cycles apart and consecutive rows of M 10 cycles apart. Both tails split both operands of their wide products in two, so that no product is wider than 17 x 9 bits (factorization) or 16 x 12 bits (substitution). Two of the four products and the rounding bias do not overlap, so one row of full adders reduces the sum to two words. These words are added as a low and a high part, and the high part is formed for both values of the carry between them. The last stage selects the high part and tests the range. The reciprocal square root goes to every lane, so the factorization tail first copies it into a register per lane and component, in a stage of its own. The pivot test and the normalization share the tail's first stage, which keeps the tail at 11 cycles. For the same reason the MAC's output stage keeps four copies of r 2^k per lane beside the step's tag, one for each multiplier pair of the substitution tail (component and half of the sum).
