@@ -15,8 +15,8 @@ module kt_chol
   localparam int Units = Cores * Contexts;
   localparam int UnitW = (Units > 1) ? $clog2(Units) : 1;
   localparam int CoreW = (Cores > 1) ? $clog2(Cores) : 1;
-  localparam int UnitSlots = 1 << UnitW;
-  localparam int CoreSlots = 1 << CoreW;
+  localparam int UnitIds = 1 << UnitW;
+  localparam int CoreIds = 1 << CoreW;
   localparam int ExpBias = 34;
   localparam int DoneDepth = 4;  // finished inverses waiting for the response port
 
@@ -59,6 +59,20 @@ module kt_chol
   logic     [     SxW-1:0] core_sx       [Cores] [Contexts];
   kt_cm18_t [   Lanes-1:0] core_x_data   [Cores];
 
+  // Core flags are read through copies padded with zeros to a power of two, because a core
+  // index past the last core must read the same in simulation and in the netlist.
+  logic     [ CoreIds-1:0] free_core;
+  logic     [ CoreIds-1:0] starving_core;
+
+  always_comb begin
+    free_core = '0;
+    starving_core = '0;
+    for (int g = 0; g < Cores; g++) begin
+      free_core[g] = core_free[g];
+      starving_core[g] = core_starving[g];
+    end
+  end
+
   // INPUT
   // Each request loads into the spare A' buffer of a core, the cores taking turns. One idle cycle
   // after each request lets the chosen core mark its spare buffer taken before the next choice.
@@ -71,20 +85,6 @@ module kt_chol
   logic [CoreW-1:0] pick_core;
   logic req_fire;
   logic [CoreW-1:0] req_core;
-
-  // Core flags are read through copies padded with zeros to a power of two, because a core
-  // index past the last core must read the same in simulation and in the netlist.
-  logic [CoreSlots-1:0] free_padded;
-  logic [CoreSlots-1:0] starving_padded;
-
-  always_comb begin
-    free_padded = '0;
-    starving_padded = '0;
-    for (int g = 0; g < Cores; g++) begin
-      free_padded[g] = core_free[g];
-      starving_padded[g] = core_starving[g];
-    end
-  end
 
   // a core with an idle context goes first
   always_comb begin
@@ -102,10 +102,10 @@ module kt_chol
         candidate = candidate - Cores;
       end
       core = CoreW'(candidate);
-      if ((free_padded[core] && !pick_valid) || (starving_padded[core] && !urgent)) begin
+      if ((free_core[core] && !pick_valid) || (starving_core[core] && !urgent)) begin
         pick_valid = 1'b1;
         pick_core  = core;
-        urgent     = starving_padded[core];
+        urgent     = starving_core[core];
       end
     end
   end
@@ -181,27 +181,27 @@ module kt_chol
   // UNIT RECORDS
   // padded with zeros to a power of two, so that a unit index past the last unit reads zero
   typedef struct packed {
-    logic             done;
-    logic             loaded;
-    logic             failed;
-    logic [SxW-1:0]   sx;
-    kt_gram_info_t    info;
-    logic [5:0]       slot;
+    logic           done;
+    logic           loaded;
+    logic           failed;
+    logic [SxW-1:0] sx;
+    kt_gram_info_t  info;
+    logic [5:0]     slot;
   } unit_record_t;
 
-  unit_record_t units[UnitSlots];
+  unit_record_t unit_records[UnitIds];
 
   always_comb begin
-    for (int u = 0; u < UnitSlots; u++) begin
-      units[u] = '0;
+    for (int u = 0; u < UnitIds; u++) begin
+      unit_records[u] = '0;
     end
     for (int u = 0; u < Units; u++) begin
-      units[u].done = core_done[u%Cores][u/Cores];
-      units[u].loaded = core_loaded[u%Cores][u/Cores];
-      units[u].failed = core_failed[u%Cores][u/Cores];
-      units[u].sx = core_sx[u%Cores][u/Cores];
-      units[u].info = unit_info[u];
-      units[u].slot = unit_slot[u];
+      unit_records[u].done = core_done[u%Cores][u/Cores];
+      unit_records[u].loaded = core_loaded[u%Cores][u/Cores];
+      unit_records[u].failed = core_failed[u%Cores][u/Cores];
+      unit_records[u].sx = core_sx[u%Cores][u/Cores];
+      unit_records[u].info = unit_info[u];
+      unit_records[u].slot = unit_slot[u];
     end
   end
 
@@ -281,7 +281,7 @@ module kt_chol
         candidate = candidate - Units;
       end
       unit = UnitW'(candidate);
-      if (units[unit].done) begin
+      if (unit_records[unit].done) begin
         done_pick_valid = 1'b1;
         done_pick_unit  = unit;
       end
@@ -301,11 +301,11 @@ module kt_chol
 
   always_comb begin
     queue_in.unit   = accept_unit;
-    queue_in.info   = units[accept_unit].info;
-    queue_in.slot   = units[accept_unit].slot;
-    queue_in.loaded = units[accept_unit].loaded;
-    queue_in.failed = units[accept_unit].failed;
-    queue_in.sx     = units[accept_unit].sx;
+    queue_in.info   = unit_records[accept_unit].info;
+    queue_in.slot   = unit_records[accept_unit].slot;
+    queue_in.loaded = unit_records[accept_unit].loaded;
+    queue_in.failed = unit_records[accept_unit].failed;
+    queue_in.sx     = unit_records[accept_unit].sx;
   end
 
   /* verilator lint_off PINCONNECTEMPTY */
