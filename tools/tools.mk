@@ -135,8 +135,11 @@ pnr-%:
 
 # SIMULATION
 # fourstate_run compiles and runs a testbench at once, with the arguments of tb_run in the Makefile.
-# Plusargs may follow the call.
-fourstate_run = $(TOOLS_DIR)/fourstate_run.sh $(1) $(2) '$(6)' $(SEED) $(3) $(4)
+# Plusargs may follow the call. The C++ sources of the DPI model are compiled into a library in
+# FOURSTATE_DPI_DIR once for all runs, which the mutant runner points at one folder for every copy.
+FOURSTATE_DPI_DIR ?= $(BUILD_ABS)/fourstate_dpi
+fourstate_run = FOURSTATE_DPI_DIR=$(FOURSTATE_DPI_DIR) $(TOOLS_DIR)/fourstate_run.sh $(1) $(2) '$(6)' $(SEED) \
+                $(3) $(4)
 
 # NETLIST SIMULATION
 # The netlist runs take the default build with the Gram array at 64 lanes,
