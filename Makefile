@@ -88,8 +88,9 @@ lint-precoder:
 .PHONY: mutants mutants-run mutants-equiv
 mutants: mutants-run mutants-equiv
 
+# Every copy of the tree takes the DPI model from one folder, where it is compiled once.
 mutants-run:
-	python3 dv/mutants/run.py --work $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
+	FOURSTATE_DPI_DIR=$(abspath $(BUILD_DIR))/mutants/fourstate_dpi python3 dv/mutants/run.py --work $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
 
 # Survivors shown equivalent to the design, from dv/mutants/equiv.tsv.
 mutants-equiv:

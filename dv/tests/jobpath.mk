@@ -24,7 +24,8 @@ TOP_MIN_DEP := $(TOP_MIN_TB)
 TOP_MIN_RUN  = $(TOP_MIN_TB) $(VERILATOR_RUN) +seed=$(SEED) +minimal_build
 else
 TOP_MIN_DEP :=
-TOP_MIN_RUN  = $(call fourstate_run,$(TOP_MIN_DIR),kt_tb_top,-f $(TOP_MIN_F) -f $(TOP_TB_DPI),+seed=$(SEED) +minimal_build,,kt_mud)
+TOP_MIN_RUN  = $(call fourstate_run,$(TOP_MIN_DIR),kt_tb_top,-f $(TOP_MIN_F) $(TOP_DPI_SOURCES),+seed=$(SEED) \
+                 +minimal_build,,kt_mud)
 endif
 
 $(TOP_MIN_TB): $(TOP_TB_DEPS) $(TOP_MIN_F)

@@ -8,6 +8,9 @@ TOP_TB_DPI  := dv/tb/kt_tb_dpi.f
 TOP_TB_DEPS := $(wildcard rtl/*.f rtl/*/*.f rtl/*/*.sv dv/tb/*.sv dv/tb/*.svh dv/tb/*.f \
                  dv/model/*.cpp dv/model/*.h dv/model/*.svh)
 TOP_SOURCES := -f $(TB_F) -f $(TOP_TB_DPI)
+# The four-state runs name the DPI sources one by one, so that fourstate_run can compile them once.
+TOP_DPI_SOURCES       := $(strip $(file < $(TOP_TB_DPI)))
+TOP_FOURSTATE_SOURCES := -f $(TB_F) $(TOP_DPI_SOURCES)
 CASE_DIR    := $(BUILD_DIR)/top_cases
 
 ifeq ($(SIM),verilator)
@@ -15,7 +18,7 @@ TOP_TB_DEP := $(TOP_TB)
 TOP_RUN     = $(TOP_TB) $(VERILATOR_RUN) +seed=$(SEED)
 else
 TOP_TB_DEP :=
-TOP_RUN     = $(call fourstate_run,$(BUILD_DIR)/top/$@,kt_tb_top,$(TOP_SOURCES),+seed=$(SEED),,kt_mud)
+TOP_RUN     = $(call fourstate_run,$(BUILD_DIR)/top/$@,kt_tb_top,$(TOP_FOURSTATE_SOURCES),+seed=$(SEED),,kt_mud)
 endif
 
 CORNER_CASES := corner_identical_users corner_zero_column corner_near_far corner_near_far_clip corner_clipping
@@ -95,7 +98,7 @@ perf: $(TOP_TB)
 TOP_TESTS += top_smoke_fourstate top_smoke_verilator
 .PHONY: test-top_smoke_fourstate test-top_smoke_verilator
 test-top_smoke_fourstate:
-	$(call fourstate_run,$(BUILD_DIR)/top/$@,kt_tb_top,$(TOP_SOURCES),+seed=$(SEED) +test=top_smoke)
+	$(call fourstate_run,$(BUILD_DIR)/top/$@,kt_tb_top,$(TOP_FOURSTATE_SOURCES),+seed=$(SEED) +test=top_smoke)
 
 ifneq ($(TOP_SMOKE_SHARED),1)
 test-top_smoke_verilator:
