@@ -285,8 +285,8 @@ module kt_tb_top #(
       logic [511:0] got;
       if (kt_model_expect_line(64'(line), want, mask) == 0) continue;
       got = u_mem.read_line(line);
-      // Verilator keeps this loop rolled, because the function is inlined into every test process
-      // and the unrolled copies made 24 MB of their 61 MB of C++.
+      // The loop stays rolled in Verilator builds, because the function is inlined into every
+      // test process and the unrolled copies made 24 MB of their 61 MB of C++.
       /*verilator unroll_disable*/
       for (int b = 0; b < 64; b++)
         if (mask[b] && got[8*b+:8] !== want[8*b+:8]) begin
