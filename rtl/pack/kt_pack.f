@@ -1,4 +1,5 @@
 rtl/pack/kt_pack_pkg.sv
+rtl/pack/kt_pack_bank.sv
 rtl/pack/kt_pack_fill.sv
 rtl/pack/kt_pack_drain.sv
 rtl/pack/kt_pack_stat.sv

@@ -187,11 +187,9 @@ module kt_pack
       assign bank_write = fill_we[lane] && (fill_half == 1'(half));
       assign bank_read  = drain_re && (drain_half == 1'(half));
 
-      kt_ram_sp #(
-          .WIDTH(PackWordW),
-          .DEPTH(PackBankWords)
-      ) u_bank (
+      kt_pack_bank u_bank (
           .clk  (clk),
+          .rst_n(rst_n),
           .en   (bank_write || bank_read),
           .we   (bank_write),
           .addr (bank_write ? fill_addr[lane] : drain_addr),

@@ -57,6 +57,8 @@ bind kt_pack kt_pack_chk u_pack_chk (
     .drain_half        (drain_half),
     .fill_we           (fill_we),
     .fill_half         (fill_half),
+    .fill_addr         (fill_addr),
+    .drain_addr        (drain_addr),
     .group_push        (group_push),
     .group_push_ready  (group_push_ready),
     .group_layers      (group_new.layers),

@@ -75,6 +75,8 @@ module kt_pack_chk
     input logic                      drain_half,
     input logic [KtLanesPerBeat-1:0] fill_we,
     input logic                      fill_half,
+    input logic [KtLanesPerBeat-1:0][kt_pack_pkg::PackBankAddrW-1:0] fill_addr,
+    input logic [kt_pack_pkg::PackBankAddrW-1:0] drain_addr,
     input logic                      group_push,
     input logic                      group_push_ready,
     input logic [               4:0] group_layers,
@@ -738,6 +740,15 @@ module kt_pack_chk
   // INTERNALS
   a_bank_one_side :
   assert property (!(drain_re && (|fill_we) && (drain_half == fill_half)));
+
+  // The upper RAM of a lane bank aliases addresses past the bank's end.
+  for (genvar lane = 0; lane < KtLanesPerBeat; lane++) begin : g_fill_inside
+    a_fill_inside :
+    assert property (fill_we[lane] |-> (32'(fill_addr[lane]) < kt_pack_pkg::PackBankWords));
+  end
+
+  a_drain_inside :
+  assert property (drain_re |-> (32'(drain_addr) < kt_pack_pkg::PackBankWords));
 
   a_group_room :
   assert property (group_push |-> group_push_ready);

@@ -41,6 +41,7 @@ module kt_pack_drain
   localparam int RunDepth = 2;
   localparam int DataDepth = 4;
   localparam int DataCountW = $clog2(DataDepth + 1);
+  localparam int BeatSumW = PackRunBytesW + 1;
 
   typedef struct packed {
     logic [KtTagW-1:0]        tag;
@@ -101,7 +102,7 @@ module kt_pack_drain
   logic       [PackBankAddrW-1:0] word_q;
   kt_mod_e                        mod_q;
   logic       [             18:0] byte_offset_q;
-  logic       [             11:0] length_q;
+  logic       [PackRunBytesW-1:0] length_q;
   logic       [PackRunWordsW-1:0] reads_q;
   logic       [      KtAddrW-1:0] start_q;
   logic       [     KtBeatsW-1:0] beats_q;
@@ -193,24 +194,25 @@ module kt_pack_drain
           unique case (layer_mod)
             KT_MOD_QPSK: begin
               byte_offset_q <= 19'({sc_offset_q, 1'b0});
-              length_q <= 12'({rbs_q, 4'b0000}) + 12'({rbs_q, 3'b000});
+              length_q <= PackRunBytesW'({rbs_q, 4'b0000}) + PackRunBytesW'({rbs_q, 3'b000});
             end
             KT_MOD_QAM16: begin
               byte_offset_q <= 19'({sc_offset_q, 2'b00});
-              length_q <= 12'({rbs_q, 5'b00000}) + 12'({rbs_q, 4'b0000});
+              length_q <= PackRunBytesW'({rbs_q, 5'b00000}) + PackRunBytesW'({rbs_q, 4'b0000});
             end
             KT_MOD_QAM64: begin
               byte_offset_q <= 19'({sc_offset_q, 2'b00}) + 19'({sc_offset_q, 1'b0});
-              length_q <= 12'({rbs_q, 6'b000000}) + 12'({rbs_q, 3'b000});
+              length_q <= PackRunBytesW'({rbs_q, 6'b000000}) + PackRunBytesW'({rbs_q, 3'b000});
             end
             default: begin
               byte_offset_q <= 19'({sc_offset_q, 3'b000});
-              length_q <= 12'({rbs_q, 6'b000000}) + 12'({rbs_q, 5'b00000});
+              length_q <= PackRunBytesW'({rbs_q, 6'b000000}) + PackRunBytesW'({rbs_q, 5'b00000});
             end
           endcase
         end
         GenAddr:  start_q <= (scratch_q ? scratch_addr_q : layer_addr_q) + KtAddrW'(byte_offset_q);
-        GenBeats: beats_q <= KtBeatsW'((13'(start_q[5:0]) + 13'(length_q) + 13'd63) >> 6);
+        GenBeats:
+        beats_q <= KtBeatsW'((BeatSumW'(start_q[5:0]) + BeatSumW'(length_q) + BeatSumW'(63)) >> 6);
         GenPush: begin
           if (run_push) begin
             word_q <= word_q + PackBankAddrW'(run_words_q);

@@ -4,11 +4,18 @@ package kt_pack_pkg;
 
   // GATHER BANK
   // One bank word holds the LLRs of one layer-RE, so bytes above Qm are unused.
-  localparam int PackBankWords = 1152;  // 36 KB over four lane banks
-  localparam int PackBankAddrW = 11;
+  // A lane bank of 2,304 words is built as 2,048 + 256 words, so that neither RAM
+  // has rows past its end.
+  localparam int PackBankWords = 2304;  // 72 KB over four lane banks
+  localparam int PackBankAddrW = 12;
+  localparam int PackLowWords = 2048;
+  localparam int PackLowAddrW = 11;
+  localparam int PackHighWords = PackBankWords - PackLowWords;
+  localparam int PackHighAddrW = 8;
   localparam int PackWordW = KtMaxQm * KtLlrW;
-  localparam int PackGroupRbW = 6;  // RBs of one group, 1 to 32
-  localparam int PackRunWordsW = 7;  // words of one run in one lane bank, 3 to 96
+  localparam int PackGroupRbW = 7;  // RBs of one group, 1 to 64
+  localparam int PackRunWordsW = 8;  // words of one run in one lane bank, 3 to 192
+  localparam int PackRunBytesW = 13;  // bytes of one run, up to 6,144
   localparam int PackGranules = 8;  // 8-byte granules of a write beat
   localparam int PackGranuleW = 64;
   localparam int PackVecGranules = 4;  // granules from one bank read, at most 4 Qm bytes
@@ -58,28 +65,29 @@ package kt_pack_pkg;
     return KtMaxLayers'((17'd1 << layers) - 17'd1);
   endfunction
 
-  // G is the most RBs whose U x 144 layer-REs fit the 4608 words of a bank.
+  // G = floor(64 / U), so the U x 144 layer-REs of G RBs fill at most the
+  // 9,216 words of a bank.
   function automatic kt_pack_geom_t kt_pack_geom(input logic [4:0] layers);
     kt_pack_geom_t geom;
     logic [PackGroupRbW-1:0] rbs;
     logic [PackRunWordsW-1:0] symbol_words;
     unique case (layers)
-      5'd1: {rbs, symbol_words} = {6'd32, 7'd96};
-      5'd2: {rbs, symbol_words} = {6'd16, 7'd96};
-      5'd3: {rbs, symbol_words} = {6'd10, 7'd90};
-      5'd4: {rbs, symbol_words} = {6'd8, 7'd96};
-      5'd5: {rbs, symbol_words} = {6'd6, 7'd90};
-      5'd6: {rbs, symbol_words} = {6'd5, 7'd90};
-      5'd7: {rbs, symbol_words} = {6'd4, 7'd84};
-      5'd8: {rbs, symbol_words} = {6'd4, 7'd96};
-      5'd9: {rbs, symbol_words} = {6'd3, 7'd81};
-      5'd10: {rbs, symbol_words} = {6'd3, 7'd90};
-      5'd11: {rbs, symbol_words} = {6'd2, 7'd66};
-      5'd12: {rbs, symbol_words} = {6'd2, 7'd72};
-      5'd13: {rbs, symbol_words} = {6'd2, 7'd78};
-      5'd14: {rbs, symbol_words} = {6'd2, 7'd84};
-      5'd15: {rbs, symbol_words} = {6'd2, 7'd90};
-      default: {rbs, symbol_words} = {6'd2, 7'd96};
+      5'd1: {rbs, symbol_words} = {7'd64, 8'd192};
+      5'd2: {rbs, symbol_words} = {7'd32, 8'd192};
+      5'd3: {rbs, symbol_words} = {7'd21, 8'd189};
+      5'd4: {rbs, symbol_words} = {7'd16, 8'd192};
+      5'd5: {rbs, symbol_words} = {7'd12, 8'd180};
+      5'd6: {rbs, symbol_words} = {7'd10, 8'd180};
+      5'd7: {rbs, symbol_words} = {7'd9, 8'd189};
+      5'd8: {rbs, symbol_words} = {7'd8, 8'd192};
+      5'd9: {rbs, symbol_words} = {7'd7, 8'd189};
+      5'd10: {rbs, symbol_words} = {7'd6, 8'd180};
+      5'd11: {rbs, symbol_words} = {7'd5, 8'd165};
+      5'd12: {rbs, symbol_words} = {7'd5, 8'd180};
+      5'd13: {rbs, symbol_words} = {7'd4, 8'd156};
+      5'd14: {rbs, symbol_words} = {7'd4, 8'd168};
+      5'd15: {rbs, symbol_words} = {7'd4, 8'd180};
+      default: {rbs, symbol_words} = {7'd4, 8'd192};
     endcase
     geom.group_rbs = rbs;
     geom.run_words = PackRunWordsW'({rbs, 1'b0}) + PackRunWordsW'(rbs);
