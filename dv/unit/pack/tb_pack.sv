@@ -281,6 +281,19 @@ module tb_pack;
         job.abort_beat   = 0;
         job.abort_detail = 3;
       end
+      // 16 layers of 256QAM in gathers of four RBs, aborted in RB 6 while the
+      // first gather drains and the second is half full
+      22: begin
+        job.layers = 16;
+        job.rb_count = 9;
+        for (int layer = 0; layer < KtMaxLayers; layer++) job.mods[layer] = 3;
+        job.dfts = 0;
+        job.precoder_en = 1'b0;
+        job.gap_percent = 0;
+        job.abort_mode = 1;
+        job.abort_beat = 6 * KtScPerRb * KtSymbols * 4 + 123;
+        job.abort_detail = 1;
+      end
       default: ;
     endcase
     if (context_layers >= 0) begin
@@ -289,7 +302,7 @@ module tb_pack;
     end
     job.dfts &= (1 << job.layers) - 1;
     if (job.no_data) job.dfts = 0;
-    if (job.abort_mode == 1 && index != 23) begin
+    if (job.abort_mode == 1 && index != 22 && index != 23) begin
       job.abort_beat = $urandom_range(job.sc_count() * KtSymbols * job.quads() - 1);
     end
     if (job.abort_mode == 3) job.pass_abort_beat = $urandom_range(job.pass_beats() - 1);
@@ -1205,6 +1218,25 @@ module tb_pack;
     done_index++;
   endfunction
 
+  // GATHER AT 16 LAYERS
+  // Full gathers of four RBs, LLR beats held while both banks are full, and
+  // aborts that reach the fill side inside a gather.
+  int full_gathers_16;
+  int held_cycles_16;
+  int aborts_in_gather_16;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.group_push && (u_dut.group_new.layers == 5'd16) && (u_dut.group_new.rbs == 7'd4)) begin
+        full_gathers_16++;
+      end
+      if (u_dut.u_fill.state_q == u_dut.u_fill.FillRun && u_dut.u_fill.layers_q == 5'd16) begin
+        if (u_dut.u_fill.beat_valid && u_dut.u_fill.held_full) held_cycles_16++;
+        if (ctx_link.abort[u_dut.u_fill.tag_q] && (u_dut.u_fill.rb_q != '0)) aborts_in_gather_16++;
+      end
+    end
+  end
+
   // RUN
   int     main_jobs;
   int     phase_done;
@@ -1277,6 +1309,11 @@ module tb_pack;
              "pack: plan not exercised: %0d halts, %0d write errors, %0d dropped beats, %0d codes",
              halts_seen, error_total, llr_dropped_sent, code_seen.size());
     end
+    if (full_gathers_16 == 0 || held_cycles_16 == 0 || aborts_in_gather_16 == 0) begin
+      $fatal(1,
+             "pack: plan not exercised: %0d full gathers of 16 layers, %0d cycles held on full banks, %0d aborts inside a gather",
+             full_gathers_16, held_cycles_16, aborts_in_gather_16);
+    end
     foreach (jobs[index]) begin
       if (jobs[index].abort_mode == 4 && !jobs[index].aborted) begin
         $fatal(1, "pack: plan not exercised: job %0d was not aborted after its transform pass", index);
@@ -1294,6 +1331,8 @@ module tb_pack;
              scratch_bytes_checked, fences, sinr_pulses, pass_beats_total);
     $display("pack: write errors on %0d scratch, %0d precoder and %0d transform-pass LLR writes",
              error_scratch, error_precoder, error_pass);
+    $display("pack: %0d full gathers of 16 layers, %0d cycles held on full banks, %0d aborts inside a gather",
+             full_gathers_16, held_cycles_16, aborts_in_gather_16);
     $finish;
   end
 
