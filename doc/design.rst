@@ -526,9 +526,37 @@ At (64, 8) adaptive mode keeps pace with the Gram array's 33 cycles per subcarri
 Packer
 ~~~~~~
 
-Two gather banks of four lane RAMs (1,152 x 64 bits each, 36 KB per bank) hold one layer-RE per word, with layer l of subcarrier k in lane RAM (k + l) mod 4. A bank gathers G = floor(32 / U) RBs, independent of modulation. Each (layer, symbol) run of a gather is one write request with exact strobes, and each 64-byte line of the fault map is one request. Only the oldest unfinished job issues requests, so every completion belongs to it.
+Two gather banks of four lane RAMs (2,304 x 64 bits each, 72 KB per bank) hold one layer-RE per word, with layer l of subcarrier k in lane RAM (k + l) mod 4. A bank gathers G = floor(64 / U) RBs, independent of modulation, so a bank holds 36 G U words per lane and at most 2,304. Each (layer, symbol) run of a gather is one write request with exact strobes, and each 64-byte line of the fault map is one request. Only the oldest unfinished job issues requests, so every completion belongs to it.
 
-The descriptor check refuses a layer count outside 1 to 16, but the packer's own ports can still carry one, and the packer then gathers min(U, 16) layers. A context of 17 to 31 layers still sends ceil(U / 4) beats per subcarrier and symbol. The fill side takes them all, drops the lanes of layers 16 and up and hands on groups of 16 layers, and the status record gives the SINR sums of layers 0 to 15. A context of 0 layers has no LLR beats and no group, and its fault map and status record are written as for any other job, with no SINR sums. Every group therefore holds 1 to 16 layers and fits the 1,152 words of a lane RAM.
+A lane RAM of 2,304 words would tile as 18 rows of ``fakeram7_128x64`` behind a 5-bit row select, which could address rows that do not exist. Each lane RAM is therefore built as one RAM of 2,048 words and one of 256 words (``kt_pack_bank``), and bit 11 of the word address picks the RAM. At the slow corner the RAM wrapper tiles the lower RAM as one row of two ``fakeram7_2048x39`` and the upper RAM as two rows of ``fakeram7_128x64``. The upper RAM ignores bits 10:8, so an address of 2,304 or more would alias, and the checker asserts that none is used. The one-bit row register of a one-row tiling in ``kt_ram_sp`` can still hold 1 from power-up, as in the line queues, but no read loads that value. Each lane RAM takes 9,362 µm² with the macro halos, and the eight take 74,900 µm², where the 1,152-word lanes of G = floor(32 / U) took 72 macros of 128 x 64 bits and 38,190 µm².
+
+The write port holds each burst about 213 cycles from its address to its response in the memory of target 1, and it keeps 16 bursts outstanding, so it finishes a burst about every 13.3 cycles. At 16 layers a gather of four RBs sends 192 runs of 48 subcarriers, and a 256QAM run is six lines. The table gives the bursts of an exact job at 64 antennas, 16 layers and 136 RBs, every layer 256QAM, and the cycles of the write port at 13.3 cycles per burst. A run that crosses a 4 KB boundary is split by the write manager, and the split count assumes run starts spread evenly over the 64-byte lines of a 4 KB page.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gather
+     - LLR runs
+     - 4 KB splits
+     - Fault lines and status
+     - Bursts
+     - Write port cycles
+   * - G = 2 (1,152-word lanes)
+     - 13,056
+     - about 410
+     - 103
+     - about 13,570
+     - about 180,500
+   * - G = 4 (2,304-word lanes)
+     - 6,528
+     - about 510
+     - 103
+     - about 7,140
+     - about 95,000
+
+The Gram array needs 82 cycles per subcarrier at (64, 16), about 133,800 cycles for the 1,632 subcarriers, so with G = 4 the write port is no longer the bound of this job.
+
+The descriptor check refuses a layer count outside 1 to 16, but the packer's own ports can still carry one, and the packer then gathers min(U, 16) layers. A context of 17 to 31 layers still sends ceil(U / 4) beats per subcarrier and symbol. The fill side takes them all, drops the lanes of layers 16 and up and hands on groups of 16 layers, and the status record gives the SINR sums of layers 0 to 15. A context of 0 layers has no LLR beats and no group, and its fault map and status record are written as for any other job, with no SINR sums. Every group therefore holds 1 to 16 layers and fits the 2,304 words of a lane RAM.
 
 The packer has five sources of writes, and the oldest job's requests are taken from them in this order of priority: the status record, a fault map line, a precoder burst, a burst of transform-pass LLRs and a gather run. A request is issued only when its data is queued or, for a gather run, when the run's bank reads can start, so no request waits on a later one. An order queue of four entries remembers the source of each request and steers the write data.
 
