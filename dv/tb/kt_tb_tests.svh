@@ -681,18 +681,44 @@
   endtask
 
   // PERFORMANCE
+  // Write bursts between address and response, to tell a write-bound batch from one bound
+  // elsewhere. The port keeps at most 16 outstanding.
+  localparam int WriteOutstanding = 16;
+  longint unsigned write_bursts = 0;
+  longint unsigned write_full_cycles = 0;
+  int write_open = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_open = 0;
+    end else begin
+      if (write_open >= WriteOutstanding) write_full_cycles++;
+      if (wr_awvalid && wr_awready) begin
+        write_bursts++;
+        write_open++;
+      end
+      if (wr_bvalid && wr_bready) write_open--;
+    end
+  end
+
   // Jobs of one size back to back, with cycles per job counted from the previous completion.
   task automatic perf_batch(input string name, input int unsigned mode, input int unsigned layers,
                             input int unsigned rbs, input int unsigned count,
-                            output longint unsigned per_slot, input int unsigned tau = 16'h0800);
+                            output longint unsigned per_slot, input int unsigned tau = 16'h0800,
+                            input int mod_code = -1);
     kt_tb_job batch[$];
+    longint unsigned bursts_before;
+    longint unsigned full_before;
+    longint unsigned span;
     for (int n = 0; n < count; n++) begin
-      kt_tb_job j = new_job(64, layers, rbs, -1, 10.0, 30.0, 40.0);
+      kt_tb_job j = new_job(64, layers, rbs, mod_code, 10.0, 30.0, 40.0);
       if (mode != 0) j.set_mode(mode, 12, 1, 0, tau, 0);
       submit(j);
       batch.push_back(j);
     end
     arm_watchdog(0);
+    bursts_before = write_bursts;
+    full_before = write_full_cycles;
     doorbell();
     close_batch(longint'(count) * 5_000_000);
     foreach (batch[n]) begin
@@ -701,8 +727,12 @@
                name, n, batch[n].finish - (n == 0 ? batch[n].arrival : batch[n-1].finish),
                record[8*'h18+:16]);
     end
-    per_slot = (batch[count-1].finish - batch[0].arrival) / count;
+    span = batch[count-1].finish - batch[0].arrival;
+    per_slot = span / count;
     $display("[tb] perf: %s: %0d cycles per job over %0d jobs", name, per_slot, count);
+    $display("[tb] perf: %s: %0d write bursts, %0d outstanding on %0d%% of cycles", name,
+             write_bursts - bursts_before, WriteOutstanding,
+             (write_full_cycles - full_before) * 100 / span);
   endtask
 
   // Target 1 is the adaptive full slot. The exact and 16-layer runs are design figures.
@@ -721,8 +751,17 @@
     longint unsigned exact_slot;
     longint unsigned exact_pair;
     longint unsigned promoted_slot;
+    longint unsigned half_slot;
     set_memory(200, 200, 10, 1);
     configure(40'h00_0040_0000, 8, 65536);
+
+    // 16 layers on half the carrier, every layer 256QAM, the write port's worst case
+    perf_batch("exact, two slots, B 64, U 16, N 136, 256QAM", 0, 16, 136, 2, half_slot, 16'h0800, 3);
+    $display("[tb] perf: 16 layers on half the carrier: %0d cycles per slot, target 160000 %s", half_slot,
+             half_slot <= 160_000 ? "met" : "missed");
+    if (half_slot > 160_000) fail($sformatf("16 layers on half the carrier take %0d cycles per slot", half_slot));
+    if ($test$plusargs("perf_half_carrier")) return;
+
     perf_batch("exact, B 64, U 8, N 273", 0, 8, 273, 1, exact_slot);
     perf_batch("exact, two slots, B 64, U 8, N 273", 0, 8, 273, 2, exact_pair);
     perf_batch("exact, B 64, U 16, N 136", 0, 16, 136, 1, per_slot);
