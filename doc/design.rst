@@ -554,7 +554,19 @@ The write port holds each burst about 213 cycles from its address to its respons
      - about 7,140
      - about 95,000
 
-The Gram array needs 82 cycles per subcarrier at (64, 16), about 133,800 cycles for the 1,632 subcarriers, so with G = 4 the write port is no longer the bound of this job.
+The Gram array needs 82 cycles per subcarrier at (64, 16), about 133,800 cycles for the 1,632 subcarriers, so with G = 4 the write port is no longer the bound of this job. The drain reads 3 G + 1 slots per run, 13 cycles at G = 4, which is close to the write port's pace but below the Gram array's.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Result
+     - Target
+     - Make target
+   * - Two exact jobs back to back at (64, 16), 136 RBs, every layer 256QAM, memory of target 1
+     - 136,370 cycles per slot (138,886 and 133,855 cycles), 14,384 write bursts, 16 bursts outstanding on 44% of cycles
+     - 160,000 cycles per slot
+     - ``make perf``
 
 The descriptor check refuses a layer count outside 1 to 16, but the packer's own ports can still carry one, and the packer then gathers min(U, 16) layers. A context of 17 to 31 layers still sends ceil(U / 4) beats per subcarrier and symbol. The fill side takes them all, drops the lanes of layers 16 and up and hands on groups of 16 layers, and the status record gives the SINR sums of layers 0 to 15. A context of 0 layers has no LLR beats and no group, and its fault map and status record are written as for any other job, with no SINR sums. Every group therefore holds 1 to 16 layers and fits the 2,304 words of a lane RAM.
 
