@@ -746,22 +746,20 @@
                      promoted, exact));
   endtask
 
-  task automatic test_perf();
+  // 16 layers on half the carrier, every layer 256QAM, the write port's worst case
+  task automatic perf_half_carrier();
+    longint unsigned per_slot;
+    perf_batch("exact, two slots, B 64, U 16, N 136, 256QAM", 0, 16, 136, 2, per_slot, 16'h0800, 3);
+    $display("[tb] perf: 16 layers on half the carrier: %0d cycles per slot, target 160000 %s", per_slot,
+             per_slot <= 160_000 ? "met" : "missed");
+    if (per_slot > 160_000) fail($sformatf("16 layers on half the carrier take %0d cycles per slot", per_slot));
+  endtask
+
+  task automatic perf_full_carrier();
     longint unsigned per_slot;
     longint unsigned exact_slot;
     longint unsigned exact_pair;
     longint unsigned promoted_slot;
-    longint unsigned half_slot;
-    set_memory(200, 200, 10, 1);
-    configure(40'h00_0040_0000, 8, 65536);
-
-    // 16 layers on half the carrier, every layer 256QAM, the write port's worst case
-    perf_batch("exact, two slots, B 64, U 16, N 136, 256QAM", 0, 16, 136, 2, half_slot, 16'h0800, 3);
-    $display("[tb] perf: 16 layers on half the carrier: %0d cycles per slot, target 160000 %s", half_slot,
-             half_slot <= 160_000 ? "met" : "missed");
-    if (half_slot > 160_000) fail($sformatf("16 layers on half the carrier take %0d cycles per slot", half_slot));
-    if ($test$plusargs("perf_half_carrier")) return;
-
     perf_batch("exact, B 64, U 8, N 273", 0, 8, 273, 1, exact_slot);
     perf_batch("exact, two slots, B 64, U 8, N 273", 0, 8, 273, 2, exact_pair);
     perf_batch("exact, B 64, U 16, N 136", 0, 16, 136, 1, per_slot);
@@ -779,6 +777,15 @@
              per_slot <= 150_000 ? "met" : "missed");
     if (per_slot > 150_000) fail($sformatf("adaptive full slot takes %0d cycles", per_slot));
     if (precoder_built()) perf_precoder(per_slot);
+  endtask
+
+  // The half-carrier line runs last, so that the jobs before it draw the inputs they drew
+  // without it. +perf_half_carrier runs that line alone.
+  task automatic test_perf();
+    set_memory(200, 200, 10, 1);
+    configure(40'h00_0040_0000, 8, 65536);
+    if (!$test$plusargs("perf_half_carrier")) perf_full_carrier();
+    perf_half_carrier();
   endtask
 
   // TEST PROCESSES
