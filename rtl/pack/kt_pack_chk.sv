@@ -1,6 +1,7 @@
 // Assertions and cover points for kt_pack, attached by bind.
 module kt_pack_chk
   import kt_pkg::*;
+  import kt_pack_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -71,17 +72,17 @@ module kt_pack_chk
     input logic     [       7:0] done_status_detail,
 
     // INTERNALS
-    input logic                      drain_re,
-    input logic                      drain_half,
-    input logic [KtLanesPerBeat-1:0] fill_we,
-    input logic                      fill_half,
-    input logic [KtLanesPerBeat-1:0][kt_pack_pkg::PackBankAddrW-1:0] fill_addr,
-    input logic [kt_pack_pkg::PackBankAddrW-1:0] drain_addr,
-    input logic                      group_push,
-    input logic                      group_push_ready,
-    input logic [               4:0] group_layers,
-    input logic                      order_push,
-    input logic                      order_push_ready
+    input logic                                         drain_re,
+    input logic                                         drain_half,
+    input logic [KtLanesPerBeat-1:0]                    fill_we,
+    input logic                                         fill_half,
+    input logic [KtLanesPerBeat-1:0][PackBankAddrW-1:0] fill_addr,
+    input logic [ PackBankAddrW-1:0]                    drain_addr,
+    input logic                                         group_push,
+    input logic                                         group_push_ready,
+    input logic [               4:0]                    group_layers,
+    input logic                                         order_push,
+    input logic                                         order_push_ready
 );
 
   localparam int Pending = 8;
@@ -744,11 +745,11 @@ module kt_pack_chk
   // The upper RAM of a lane bank aliases addresses past the bank's end.
   for (genvar lane = 0; lane < KtLanesPerBeat; lane++) begin : g_fill_inside
     a_fill_inside :
-    assert property (fill_we[lane] |-> (32'(fill_addr[lane]) < kt_pack_pkg::PackBankWords));
+    assert property (fill_we[lane] |-> (32'(fill_addr[lane]) < PackBankWords));
   end
 
   a_drain_inside :
-  assert property (drain_re |-> (32'(drain_addr) < kt_pack_pkg::PackBankWords));
+  assert property (drain_re |-> (32'(drain_addr) < PackBankWords));
 
   a_group_room :
   assert property (group_push |-> group_push_ready);

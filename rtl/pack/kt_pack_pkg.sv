@@ -4,8 +4,8 @@ package kt_pack_pkg;
 
   // GATHER BANK
   // One bank word holds the LLRs of one layer-RE, so bytes above Qm are unused.
-  // A lane bank of 2,304 words is built as 2,048 + 256 words, so that neither RAM
-  // has rows past its end.
+  // A lane bank of 2,304 words is built as 2,048 + 256 words, so that each RAM
+  // tiles into a power-of-two number of macro rows.
   localparam int PackBankWords = 2304;  // 72 KB over four lane banks
   localparam int PackBankAddrW = 12;
   localparam int PackLowWords = 2048;
