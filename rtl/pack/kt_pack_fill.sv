@@ -107,6 +107,7 @@ module kt_pack_fill
   logic [3:0] sc_q;  // subcarrier within the RB
   logic [PackGroupRbW-1:0] rb_q;  // RB within the group
   logic [KtRbW-1:0] rb_left_q;  // RBs of the job not yet closed, this one included
+  logic [PackGroupRbW-1:0] group_last_q;  // last RB of the current group
   logic [KtRbW-1:0] rb_base_q;
   logic [PackRunWordsW-1:0] sc_word_q;  // subcarrier within the group over 4
   logic [PackBankAddrW-1:0] symbol_base_q;
@@ -149,7 +150,7 @@ module kt_pack_fill
   assign symbol_end = quad_end && (symbol_q == 4'(KtSymbols - 1));
   assign rb_end = symbol_end && (sc_q == 4'(KtScPerRb - 1));
   assign job_end = rb_end && (rb_left_q == KtRbW'(1));
-  assign group_end = rb_end && ((rb_q == geom_q.group_rbs - 1'b1) || job_end);
+  assign group_end = rb_end && ((rb_q == group_last_q) || job_end);
 
   assign job_next = (state_q == FillNext);
 
@@ -178,6 +179,22 @@ module kt_pack_fill
   kt_pack_geom_t job_geom;
   logic [4:0] job_layers;
 
+  // GROUP SIZE
+  // A group takes G RBs, but G + 1 to 2 G - 1 RBs left are split into two
+  // groups, the larger first. The last group then fills while the one before it
+  // drains, which shortens the job's tail behind its last beat.
+  function automatic logic [PackGroupRbW-1:0] group_last(input logic [KtRbW-1:0] left,
+                                                         input logic [PackGroupRbW-1:0] rbs);
+    logic [KtRbW:0] wide_left;
+    logic [KtRbW:0] wide_rbs;
+    wide_left = (KtRbW + 1)'(left);
+    wide_rbs  = (KtRbW + 1)'(rbs);
+    if ((wide_left > wide_rbs) && (wide_left < {wide_rbs[KtRbW-1:0], 1'b0})) begin
+      return PackGroupRbW'((left - 1'b1) >> 1);
+    end
+    return rbs - 1'b1;
+  endfunction
+
   assign job_geom = kt_pack_geom(ctx.ctx[job_tag].layers);
   assign job_layers = ctx.ctx[job_tag].layers[4] ? 5'(KtMaxLayers) : ctx.ctx[job_tag].layers;
   assign job_empty = (ctx.ctx[job_tag].layers == '0);
@@ -194,6 +211,7 @@ module kt_pack_fill
       sc_q <= '0;
       rb_q <= '0;
       rb_left_q <= '0;
+      group_last_q <= '0;
       rb_base_q <= '0;
       sc_word_q <= '0;
       symbol_base_q <= '0;
@@ -211,6 +229,7 @@ module kt_pack_fill
       sc_q <= '0;
       rb_q <= '0;
       rb_left_q <= ctx.ctx[job_tag].rb_count;
+      group_last_q <= group_last(ctx.ctx[job_tag].rb_count, job_geom.group_rbs);
       rb_base_q <= '0;
       sc_word_q <= '0;
       symbol_base_q <= '0;
@@ -236,8 +255,9 @@ module kt_pack_fill
           end
           if (group_end) begin
             rb_q <= '0;
+            group_last_q <= group_last(rb_left_q - 1'b1, geom_q.group_rbs);
             sc_word_q <= '0;
-            rb_base_q <= rb_base_q + KtRbW'(geom_q.group_rbs);
+            rb_base_q <= rb_base_q + KtRbW'(rb_q) + KtRbW'(1);
             half_q <= !half_q;
           end
         end

@@ -1224,11 +1224,17 @@ module tb_pack;
   int full_gathers_16;
   int held_cycles_16;
   int aborts_in_gather_16;
+  int split_groups;  // short groups ahead of a job's last group
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_dut.group_push && (u_dut.group_new.layers == 5'd16) && (u_dut.group_new.rbs == 7'd4)) begin
         full_gathers_16++;
+      end
+      if (u_dut.group_push && (u_dut.group_new.rbs < u_dut.u_fill.geom_q.group_rbs) &&
+          (int'(u_dut.group_new.rb_base) + int'(u_dut.group_new.rbs) <
+           int'(ctx_link.ctx[u_dut.group_new.tag].rb_count))) begin
+        split_groups++;
       end
       if (u_dut.u_fill.state_q == u_dut.u_fill.FillRun && u_dut.u_fill.layers_q == 5'd16) begin
         if (u_dut.u_fill.beat_valid && u_dut.u_fill.held_full) held_cycles_16++;
@@ -1309,10 +1315,10 @@ module tb_pack;
              "pack: plan not exercised: %0d halts, %0d write errors, %0d dropped beats, %0d codes",
              halts_seen, error_total, llr_dropped_sent, code_seen.size());
     end
-    if (full_gathers_16 == 0 || held_cycles_16 == 0 || aborts_in_gather_16 == 0) begin
+    if (full_gathers_16 == 0 || held_cycles_16 == 0 || aborts_in_gather_16 == 0 || split_groups == 0) begin
       $fatal(1,
-             "pack: plan not exercised: %0d full gathers of 16 layers, %0d cycles held on full banks, %0d aborts inside a gather",
-             full_gathers_16, held_cycles_16, aborts_in_gather_16);
+             "pack: plan not exercised: %0d full gathers of 16 layers, %0d cycles held on full banks, %0d aborts inside a gather, %0d split groups",
+             full_gathers_16, held_cycles_16, aborts_in_gather_16, split_groups);
     end
     foreach (jobs[index]) begin
       if (jobs[index].abort_mode == 4 && !jobs[index].aborted) begin
@@ -1331,8 +1337,8 @@ module tb_pack;
              scratch_bytes_checked, fences, sinr_pulses, pass_beats_total);
     $display("pack: write errors on %0d scratch, %0d precoder and %0d transform-pass LLR writes",
              error_scratch, error_precoder, error_pass);
-    $display("pack: %0d full gathers of 16 layers, %0d cycles held on full banks, %0d aborts inside a gather",
-             full_gathers_16, held_cycles_16, aborts_in_gather_16);
+    $display("pack: %0d full gathers of 16 layers, %0d cycles held on full banks, %0d aborts inside a gather, %0d split groups",
+             full_gathers_16, held_cycles_16, aborts_in_gather_16, split_groups);
     $finish;
   end
 
