@@ -564,8 +564,16 @@ The Gram array needs 82 cycles per subcarrier at (64, 16), about 133,800 cycles 
      - Target
      - Make target
    * - Two exact jobs back to back at (64, 16), 136 RBs, every layer 256QAM, memory of target 1
-     - 136,370 cycles per slot (138,886 and 133,855 cycles), 14,384 write bursts, 16 bursts outstanding on 44% of cycles
+     - 136,308 cycles per slot (138,940 and 133,676 cycles), 14,486 write bursts, 16 bursts outstanding on 45% of cycles
      - 160,000 cycles per slot
+     - ``make perf``
+   * - Exact job at (64, 16), 136 RBs, modulation drawn per layer
+     - 138,636 cycles, 6,947 write bursts, 16 bursts outstanding on 41% of cycles
+     -
+     - ``make perf``
+   * - Exact job at (64, 8), 273 RBs, alone and two back to back
+     - 120,919 cycles, and 119,371 cycles per slot
+     -
      - ``make perf``
 
 The descriptor check refuses a layer count outside 1 to 16, but the packer's own ports can still carry one, and the packer then gathers min(U, 16) layers. A context of 17 to 31 layers still sends ceil(U / 4) beats per subcarrier and symbol. The fill side takes them all, drops the lanes of layers 16 and up and hands on groups of 16 layers, and the status record gives the SINR sums of layers 0 to 15. A context of 0 layers has no LLR beats and no group, and its fault map and status record are written as for any other job, with no SINR sums. Every group therefore holds 1 to 16 layers and fits the 2,304 words of a lane RAM.
