@@ -285,7 +285,7 @@ Three halves are therefore in flight at 16 layers. A beat of the second half tha
 Scheduler
 ~~~~~~~~~
 
-The window is a ring of 288-bit words that holds each subcarrier as two information words and its A' and Y rows, 64 slots at up to 8 layers and 32 at 16. Even and odd words sit in two banks, so two of its three readers (the feed, the Cholesky request reader and the step reader) can read in the same cycle. The write address of the window comes straight from two register copies, one for the banks and one for the next-word adder, because it reaches the address pins of every window macro. The copies are loaded a cycle ahead from the next state of the holding register. Every slot gets one of three kinds when it is allocated. A counter that restarts at subcarrier 0 of the job gives the offset within the group of S subcarriers, and the base point is the one at offset floor(S/2).
+The window is a ring of 288-bit words that holds each subcarrier as two information words and its A' and Y rows, 64 slots at up to 8 layers and 32 at 16. Even and odd words sit in two banks, so two of its three readers (the feed, the Cholesky request reader and the step reader) can read in the same cycle. Each bank holds 1,024 words, of which the window uses 928, so that no bank address can select a macro row that does not exist. The write address of the window comes straight from two register copies, one for the banks and one for the next-word adder, because it reaches the address pins of every window macro. The copies are loaded a cycle ahead from the next state of the holding register. Every slot gets one of three kinds when it is allocated. A counter that restarts at subcarrier 0 of the job gives the offset within the group of S subcarriers, and the base point is the one at offset floor(S/2).
 
 .. list-table::
    :header-rows: 1

@@ -44,6 +44,8 @@ module kt_sched_ports
   // WINDOW BANKS
   // Even and odd words sit in two banks, so two readers whose next words differ in parity read
   // in the same cycle. Every reader walks its words in order, so they soon fall into step.
+  // Each bank is padded to a power of two, so that no address of BankW bits can select a macro
+  // row past the last one. The padding is never written or read.
   logic [1:0] bank_rd_en;
   logic [BankW-1:0] bank_rd_addr[2];
   kt_sched_half_t bank_rd_data[2];
@@ -51,7 +53,7 @@ module kt_sched_ports
   for (genvar b = 0; b < 2; b++) begin : g_bank
     kt_ram_1r1w #(
         .WIDTH(KtSchedHalfW),
-        .DEPTH(BankWords)
+        .DEPTH(1 << BankW)
     ) u_bank (
         .clk    (clk),
         .rd_en  (bank_rd_en[b]),
@@ -65,7 +67,8 @@ module kt_sched_ports
 
   // WINDOW GRANTS
   // Readers in turn order (feed, Cholesky, step, rotating) each take their bank if it is still
-  // free this cycle.
+  // free this cycle. The order is matched against every reader by a constant, so that no read
+  // of the reader list takes a variable index.
   logic [Readers-1:0] want;
   logic [WordW-1:0] addr[Readers];
   logic [Readers-1:0] grant;
@@ -76,23 +79,28 @@ module kt_sched_ports
   assign addr[1] = chol_window_addr;
   assign addr[2] = step_window_addr;
 
+  // reader in a position of the order, turn 3 as turn 0
+  function automatic logic [1:0] reader_at(input logic [1:0] first, input logic [1:0] position);
+    logic [2:0] sum;
+    sum = 3'((first == 2'd3) ? 2'd0 : first) + 3'(position);
+    return 2'((sum >= 3'(Readers)) ? sum - 3'(Readers) : sum);
+  endfunction
+
   always_comb begin
     logic [1:0] bank_taken;
-    int reader;
     bank_taken = '0;
     grant = '0;
     for (int b = 0; b < 2; b++) begin
       bank_rd_addr[b] = '0;
     end
     for (int position = 0; position < Readers; position++) begin
-      reader = int'(turn) + position;
-      if (reader >= Readers) begin
-        reader = reader - Readers;
-      end
-      if (want[reader] && !bank_taken[addr[reader][0]]) begin
-        grant[reader] = 1'b1;
-        bank_taken[addr[reader][0]] = 1'b1;
-        bank_rd_addr[addr[reader][0]] = BankW'(addr[reader] >> 1);
+      for (int reader = 0; reader < Readers; reader++) begin
+        if (reader_at(turn, 2'(position)) == 2'(reader) && want[reader] &&
+            !bank_taken[addr[reader][0]]) begin
+          grant[reader] = 1'b1;
+          bank_taken[addr[reader][0]] = 1'b1;
+          bank_rd_addr[addr[reader][0]] = BankW'(addr[reader] >> 1);
+        end
       end
     end
     bank_rd_en = bank_taken;
