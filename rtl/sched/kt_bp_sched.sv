@@ -479,16 +479,26 @@ module kt_bp_sched
   assign feed_dfts = HasIdft &&
       has_dfts(ctx.ctx[slot_tag[feed_slot]].dfts, ctx.ctx[slot_tag[feed_slot]].layers);
 
+  // pass_wait is written under one enable from a two-way select, which leaves no unknown
+  // default in the netlist's reference.
+  logic pass_enter;
+  logic pass_leave;
+
+  assign pass_enter = feed_start && (!pass_wait || slot_tag[feed_slot] != pass_wait_tag);
+  assign pass_leave = pass_wait && ((pass_hold.done_valid && pass_hold.done_tag == pass_wait_tag) ||
+                                    ctx.abort[pass_wait_tag]);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pass_wait <= 1'b0;
       pass_wait_tag <= '0;
-    end else if (feed_start && (!pass_wait || slot_tag[feed_slot] != pass_wait_tag)) begin
-      pass_wait <= feed_dfts;
-      pass_wait_tag <= slot_tag[feed_slot];
-    end else if (pass_wait && ((pass_hold.done_valid && pass_hold.done_tag == pass_wait_tag) ||
-                               ctx.abort[pass_wait_tag])) begin
-      pass_wait <= 1'b0;
+    end else begin
+      if (pass_enter || pass_leave) begin
+        pass_wait <= pass_enter && feed_dfts;
+      end
+      if (pass_enter) begin
+        pass_wait_tag <= slot_tag[feed_slot];
+      end
     end
   end
 

@@ -117,41 +117,36 @@ module kt_sched_feed
     endcase
   end
 
+  // The phase is written under one enable from a two-way select, so that no unmatched phase
+  // leaves an unknown default in the netlist's reference.
+  logic phase_end;
+
+  assign phase_end = (phase == KT_FEED_INFO && index == SeqW'(InfoWords - 1)) ||
+      (phase == KT_FEED_X && index == SeqW'(layers) - 1'b1);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase <= KT_FEED_INFO;
+    end else if (start || (step && phase_end)) begin
+      phase <= start ? KT_FEED_INFO : (phase == KT_FEED_INFO) ? KT_FEED_X : KT_FEED_Y;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy      <= 1'b0;
-      phase     <= KT_FEED_INFO;
       index     <= '0;
       feed_slot <= '0;
     end else begin
       if (start) begin
         busy  <= 1'b1;
-        phase <= KT_FEED_INFO;
         index <= '0;
       end else if (step) begin
-        unique case (phase)
-          KT_FEED_INFO: begin
-            index <= index + 1'b1;
-            if (index == SeqW'(InfoWords - 1)) begin
-              phase <= KT_FEED_X;
-              index <= '0;
-            end
-          end
-          KT_FEED_X: begin
-            index <= index + 1'b1;
-            if (index == SeqW'(layers) - 1'b1) begin
-              phase <= KT_FEED_Y;
-              index <= '0;
-            end
-          end
-          default: begin
-            index <= index + 1'b1;
-            if (last_word) begin
-              busy <= 1'b0;
-              feed_slot <= feed_slot + 1'b1;
-            end
-          end
-        endcase
+        index <= phase_end ? '0 : index + 1'b1;
+        if (last_word) begin
+          busy <= 1'b0;
+          feed_slot <= feed_slot + 1'b1;
+        end
       end
       if (drop_free) begin
         feed_slot <= feed_slot + 1'b1;
