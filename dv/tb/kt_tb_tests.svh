@@ -705,13 +705,13 @@
   task automatic perf_batch(input string name, input int unsigned mode, input int unsigned layers,
                             input int unsigned rbs, input int unsigned count,
                             output longint unsigned per_slot, input int unsigned tau = 16'h0800,
-                            input int mod_code = -1);
+                            input int mod_code = -1, input int unsigned antennas = 64);
     kt_tb_job batch[$];
     longint unsigned bursts_before;
     longint unsigned full_before;
     longint unsigned span;
     for (int n = 0; n < count; n++) begin
-      kt_tb_job j = new_job(64, layers, rbs, mod_code, 10.0, 30.0, 40.0);
+      kt_tb_job j = new_job(antennas, layers, rbs, mod_code, 10.0, 30.0, 40.0);
       if (mode != 0) j.set_mode(mode, 12, 1, 0, tau, 0);
       submit(j);
       batch.push_back(j);
@@ -746,13 +746,15 @@
                      promoted, exact));
   endtask
 
-  // 16 layers on half the carrier, every layer 256QAM, the write port's worst case
+  // 16 layers on half the carrier, every layer 256QAM, the write port's worst case, and the
+  // 32-antenna exact job as a design figure
   task automatic perf_half_carrier();
     longint unsigned per_slot;
     perf_batch("exact, two slots, B 64, U 16, N 136, 256QAM", 0, 16, 136, 2, per_slot, 16'h0800, 3);
     $display("[tb] perf: 16 layers on half the carrier: %0d cycles per slot, target 160000 %s", per_slot,
              per_slot <= 160_000 ? "met" : "missed");
     if (per_slot > 160_000) fail($sformatf("16 layers on half the carrier take %0d cycles per slot", per_slot));
+    perf_batch("exact, B 32, U 16, N 136", 0, 16, 136, 1, per_slot, 16'h0800, -1, 32);
   endtask
 
   task automatic perf_full_carrier();
