@@ -563,6 +563,8 @@ Rates
 
 At (64, 8) adaptive mode keeps pace with the Gram array's 33 cycles per subcarrier, and the test fails above that. The step stream alone takes 27.0 cycles per request at (64, 8) in adaptive mode, where intake is the limit, 97.6 at (64, 16) and 63.7 at (64, 8) in approximate mode with K = 3. A lone request takes 70, 178 and 147 cycles from its first row to its last response row. In approximate mode the initializer and the two request slots, not the array, set the rate.
 
+At (64, 16) the array cannot keep pace with the Gram array's 82 cycles per subcarrier in adaptive mode. A subcarrier takes 12 U^2 = 3,072 complex MACs for its equalization, and a step takes U^3 = 4,096 for T and U^2 (U + 1) / 2 = 2,176 for the upper triangle of P, 6,272 in all. At S = 12 eleven of every twelve subcarriers are stepped, so a subcarrier needs about 8,820 complex MACs on average, which is 137.8 cycles of the 64 lanes with every lane busy. Keeping pace with the Gram array would take about 108 complex MACs. On the full job (64 antennas, 16 layers, 136 RBs) ``make perf`` measures 230,801 cycles, 141.4 per subcarrier. The 129.1 cycles of ``make test-sme_step`` lie below this count. The test measures over five groups only, and steps that run ahead of the equalization there would explain the difference, but that has not been checked.
+
 Packer
 ~~~~~~
 
@@ -956,6 +958,8 @@ Expected blocks come from ``dv/unit/precoder/precoder_model.py``, written from `
 Synthesis of the units
 ----------------------
 
+The figures of this section and of the two before it were taken on the RTL before the packer's gathers of floor(64 / U) RBs, the scheduler's 1,024-word window banks and the removal of every read past the end of an array. They have not been taken again on the current RTL, and ``doc/known_issues.rst`` lists what is open.
+
 ``make synth`` on the full-size default build, with every unit including the IDFT, the transform pass, the precoder export and its taps, and the small-matrix engine with equalization and steps on one array, gives 4,848,727 cells (833,627 registers) and 1.05 mm^2 of cell and macro area. By the synthesis estimate, which counts wires, the clock tree and the buffers that layout adds, it meets 3,125 ps at the slow corner with 102 ps to spare. The run took 14.8 minutes and 17.6 GB of memory. Timed on the netlist itself with ideal clocks and unbuffered nets, four units miss the clock, and every other unit and the ports meet it:
 
 .. list-table::
@@ -1046,7 +1050,7 @@ Layout of the units
 
 Each unit is synthesized alone and laid out by the stock flow with ``syn/config.mk`` and ``syn/constraints.sdc`` at 3,125 ps, and timed after routing on the extracted wires at the slow (WC) and fast (BC) ASAP7 corners. Every unit is run by ``make pnr PNR_UNITS=<unit>``, with the Gram array at 64 lanes and the Cholesky core with three contexts (``PNR_PARAMS_<unit>`` in the Makefile). The cell count leaves out taps and fill. A routed unit has every signal net with a wire, and the router's rule and antenna counts are zero.
 
-Every row comes from the RTL of this release. The ingress took about 10 minutes with ``JOBS=8`` on an otherwise idle machine, the Gram array about 30 minutes with ``JOBS=2``, the Cholesky core 18.6 minutes and 5.3 GB with ``JOBS=4``, and the IDFT 22.1 minutes and 5.8 GB. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
+Every row comes from the RTL before the changes named at the head of "Synthesis of the units". The ingress took about 10 minutes with ``JOBS=8`` on an otherwise idle machine, the Gram array about 30 minutes with ``JOBS=2``, the Cholesky core 18.6 minutes and 5.3 GB with ``JOBS=4``, and the IDFT 22.1 minutes and 5.8 GB. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
 
 .. list-table::
    :header-rows: 1
@@ -1122,7 +1126,7 @@ Every row comes from the RTL of this release. The ingress took about 10 minutes 
      - +572.0 / +1,866.9 ps, TNS 0 / 0
      - +53.5 / +13.5 ps, TNS 0 / 0
 
-The scheduler holds 186 macros of 64 x 64 and 14 of 32 x 46 in a core at 30% utilization (``syn/kt_bp_sched_flat.mk``), about 73,600 um^2 of macros with halos. The platform has no larger two-port macro that routes clean. The 128 x 64 register file has M4 power pins 24 nm from its edge pins, where wide M4 needs 72 nm, and a layout of the window banks alone kept 6,610 rule errors on 128 x 64 macros and routed clean on 64 x 64 ones. The RAM wrapper therefore does not offer that macro, and in the full design the precoder's channel tap FIFO takes 68 macros of 64 x 64 instead of 34 of 128 x 64.
+On the earlier RTL, with window banks of 928 words, the laid-out scheduler held 186 macros of 64 x 64 and 14 of 32 x 46 in a core at 30% utilization (``syn/kt_bp_sched_flat.mk``), about 73,600 um^2 of macros with halos. The platform has no larger two-port macro that routes clean. The 128 x 64 register file has M4 power pins 24 nm from its edge pins, where wide M4 needs 72 nm, and a layout of the window banks alone kept 6,610 rule errors on 128 x 64 macros and routed clean on 64 x 64 ones. The RAM wrapper therefore does not offer that macro, and in the full design the precoder's channel tap FIFO takes 68 macros of 64 x 64 instead of 34 of 128 x 64.
 
 The transform pass holds 260 RAM macros of 128 x 64 and 23 register files of 32 x 46, each with its signal pins along one edge. The macro placer packs them about 2 um apart over the whole die, with a pin edge facing the gap in 220 of the 230 pairs of neighbouring macros, and global routing of that placement stopped on congestion (22,940 overflowing edges), every overflowing gcell within 3 um of a macro and most of them on M6 and M7. ``syn/macro_columns.tcl`` therefore places the macros in columns whose pin edges face channels of standard cells (13 columns of 23 and 7 channels of 42.3 um on a 540 x 540 um die), and the unit routes in 28.5 minutes and 6.1 GB. The IDFT is laid out with the same column placement. The worst setup path of the transform pass at WC runs from the fence tag of the pass into the read slot's filled flags through about 40 hold buffers.
 
@@ -1135,12 +1139,12 @@ We time the ports after clock tree synthesis with the budgets of ``syn/constrain
 Equivalence of the routed units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST`` set to the routed ``6_final.v``, proves five routed units equal to their RTL. The precoder and the scheduler were laid out again on the RTL of this release for the proof, and their layouts match their rows above figure for figure. The rows of the read and write managers and of the packer are the layouts whose netlists were checked.
+The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST`` set to the routed ``6_final.v``, proves five routed units equal to their RTL of that time. The precoder and the scheduler were laid out again on the RTL of that release for the proof, and their layouts match their rows above figure for figure. The rows of the read and write managers and of the packer are the layouts whose netlists were checked.
 
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset.
-- ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles, on the RTL of this release. Its reference no longer holds an unknown constant, because the producer index is now written under one enable with a two-way data select.
-- ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, in 10 s on its 720 output bits. The write manager was laid out again on the RTL of this release for the proof (the row above). Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the skid buffer, at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
-- ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The read manager was laid out again for the proof on the RTL of this release, which keeps a burst's ID after a final beat without ``RLAST`` (the row above). Its reference holds unknown constants of the same form in the request split registers and in the error code and detail of each of the 16 IDs.
+- ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles, on the RTL of that time. Its reference no longer holds an unknown constant, because the producer index is now written under one enable with a two-way data select.
+- ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, in 10 s on its 720 output bits. The write manager was laid out again on the RTL of that time for the proof (the row above). Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the skid buffer, at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
+- ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The read manager was laid out again for the proof on the RTL of that time, which keeps a burst's ID after a final beat without ``RLAST`` (the row above). Its reference holds unknown constants of the same form in the request split registers and in the error code and detail of each of the 16 IDs.
 - ``EQ_UNIT=kt_precoder_flat``, with the same reset, in 208 s on its 540 output bits and the 5,892 pins of its 166 RAM macros. Its reference reads an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM. Every read sets the row register to 0, so only its power-up value can select the missing row.
 
 With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer passes in 85 s (668 output bits, 7,872 macro pins), the routed scheduler in 94 s (3,613 output bits, 28,268 macro pins), the routed ingress with 11,533 compare points in under 5 minutes, and the routed Cholesky core in 15 minutes with its synthesis (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``). The packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner.

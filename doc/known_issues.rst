@@ -31,18 +31,17 @@ The unit layouts, their equivalence proofs and the synthesis runs of the units a
 
 Layout:
 
-- The full design has not been laid out. Each unit is laid out alone (``make pnr PNR_UNITS=<unit>``), and twelve of the thirteen units route on the RTL of this release with no rule error and no negative setup or hold slack at either corner.
+- The full design has not been laid out. Each unit is laid out alone (``make pnr PNR_UNITS=<unit>``), and twelve of the thirteen units routed with no rule error and no negative setup or hold slack at either corner on the RTL before the changes below. Since then the packer gathers floor(64 / U) RBs in banks twice as large, the scheduler's window banks are 1,024 words deep (196 macros against 186), and every read past the end of an array is gone from the RAM and FIFO wrappers, the Gram array, the ingress, the IDFT, the transform pass, the Cholesky engine and the small-matrix engine. No unit has been laid out on this RTL, so every row of the layout table in ``doc/design.rst`` is from the earlier RTL, and none of the routed netlists proved there matches this RTL.
 - The small-matrix engine routes with no rule error and meets setup at both corners and hold at WC, but misses hold at BC by 4.2 ps (TNS -11.7 ps) on about six endpoints (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``). No hold repair runs on the extracted wires, and a hold margin for the repair, as the packer has, has not been tried.
 - The routed scheduler holds 45,043 hold buffers and the routed transform pass 29,792, and neither count has been looked into. The transform pass has 1.9 ps of hold slack at WC (``make pnr PNR_UNITS=kt_dfts_pass_flat``).
 - The port timing of the unit layouts assumes that every neighbouring unit sees the same clock insertion delay as the unit itself. The input hold and output setup checks are pessimistic, and the input setup check is optimistic by the spread of the insertion delay.
 
 Equivalence:
 
-- No netlist of the whole IDFT is proved equal to its RTL. Split into parts synthesized alone, each of its four stages, its output unit and its frame buffers is proved equal to the RTL wherever the RTL is defined (``make equiv EQ_UNIT=kt_idft_stage EQ_F=syn/kt_idft_flat.f EQ_PARAMS=STAGE=n EQ_GOLDEN_X=dont_care``, and ``EQ_UNIT=kt_idft_out`` and ``kt_idft_banks`` alike), and the logic around them with the full claim and those parts as black boxes (``EQ_UNIT=kt_idft_flat EQ_BOXES="kt_idft_stage kt_idft_out" EQ_RESET="rst_n: 0"``). Two unknown values of the references keep the parts from the full claim. The RAM wrapper reads past the 26th row of a bank of 128-word macros (``kt_ram_sp.sv``), which a stage never reaches and the output unit reaches only for a length index that its checker refuses. The stage's rounding takes its half bit by an index that passes the 46-bit sum for a shift of 0 or 47 and up, where every shift in use lies between 19 and 28. Taking the half bit by a shift removes that read, and padding the wrapper's row select to 32 rows removes the other, and with both the four stages and the output unit pass the full claim on a copy of the tree. Neither change is made, because both change the netlists of laid-out units. With the full claim on the RTL as it stands, stage 0 ended undecided after 910 s and the output unit after 1,747 s. The routed packer, scheduler, ingress and Cholesky core are proved equal to their RTL only where the RTL is defined, and their full proofs ended without an answer after 2,638 s, 1,200 s, 1,500 s and 1,500 s (``doc/design.rst``, section "Layout of the units").
-- The packer's reference reads an unknown value past the ninth row of each of its eight gather banks, which hold 1,152 words on nine macros of 128 words, and past the single row of the RAMs of its two line queues. The line queues take the read data only in the cycle after a read, so that value is never loaded. The gather banks are never read past their end, because a group holds 1 to 16 layers and so at most 1,152 words per bank. A context of 17 to 31 layers is gathered as 16 layers and one of 0 layers has no group, which ``make test-pack`` drives and ``a_group_layers`` asserts. The reference still holds that read, because the 4-bit row register can select rows 9 to 15, so the proof has to show that no address reaches them, and on this RTL it still ended without an answer.
-- The scheduler's reference reads unknown values past the 15 rows of its window banks, past the end of the reader list of the window read ports and past the single row of the step rows FIFO. They have not been followed further.
-- The layout wrapper of the ingress (``syn/kt_ingress_flat.sv``) left ``upper`` of its tile link undriven, so an earlier layout and proof did not cover the second half of a two-bank tile. The wrapper now drives it from a port of its own, and the ingress was laid out again (``doc/design.rst``, section "Layout of the units"). Its routed netlist passes with unknown values as don't care (11,533 compare points, under 5 minutes), and with the full claim the proof ended without an answer when its wall budget of 1,500 s ran out beside a ``.ci/run``. Its reference reads unknown values from the read data of its 12 channel and sample banks, from ``chan0_tile`` and ``smp0_tile``, and at six reads past the end of an array in the ingress, which have not been traced.
-- The Cholesky core's reference reads unknown values from the read data of its A, L, M and X RAMs and at an index, a constant and a memory read that have not been traced. With the full claim 40,128 compare points stayed open and 2,515 registers of the reference had no partner. None of the routed packer, scheduler, ingress and Cholesky core is signed off.
+- No netlist of the whole IDFT is proved equal to its RTL. Its four stages, its output unit and its frame buffers, each synthesized alone on this RTL, are proved equal to their RTL with the full claim (``make equiv EQ_UNIT=kt_idft_stage EQ_F=syn/kt_idft_flat.f EQ_PARAMS=STAGE=n``, and ``EQ_UNIT=kt_idft_out`` and ``EQ_UNIT=kt_idft_banks`` alike), and the logic around them was proved earlier with the full claim and those parts as black boxes (``EQ_UNIT=kt_idft_flat EQ_BOXES="kt_idft_stage kt_idft_out" EQ_RESET="rst_n: 0"``). The routed IDFT has not been checked.
+- The routed packer, scheduler, ingress and Cholesky core were proved equal to their RTL only where the RTL is defined, on the earlier RTL, and their full proofs ended without an answer after 2,638 s, 1,200 s, 1,500 s and 1,500 s (``doc/design.rst``, section "Layout of the units"). The reads past the end of an array that those references traced (the packer's gather banks and line queues, the scheduler's window banks, reader list and step rows FIFO, six reads in the ingress and an index in the Cholesky core) are removed, and ``make elab`` now refuses any such read. The ingress synthesized alone on this RTL passes the full claim in 189 s (``make equiv EQ_UNIT=kt_ingress_flat EQ_RESET="rst_n: 0"``), where the earlier RTL ended undecided after 900 s in the same run. The other three have not been proved again. Their references still read the unknown contents of RAMs before their first write, and the ingress's also ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``.
+- The scheduler's feed phase and transform-pass hold are now written under one enable, which removes two unknown constants of its reference. The feed change is proved equal to the earlier RTL by an induction check of Yosys behind a flat wrapper, but the hold change has no completed proof, because the check on the whole scheduler ran out of its 30-minute budget. It rests on reasoning and on ``make test-sched`` and ``make test-sched_sme`` printing exactly what they print on the earlier RTL.
+- With the full claim the Cholesky core's routed netlist on the earlier RTL left 40,128 compare points open, with 2,515 registers of the reference without a partner. None of the routed packer, scheduler, ingress and Cholesky core is signed off.
 - The routed netlists of the Gram array, the IDFT, the transform pass and the small-matrix engine have not been checked.
 
 Synthesis:
@@ -50,7 +49,7 @@ Synthesis:
 - Four units of the full-size ``make synth`` miss the clock on the unbuffered netlist (``g_idft``, ``u_bp_sched``, ``g_precoder`` and ``u_sme``). The ten worst paths of that run all lie in the IDFT, and ``make synth-paths`` was not run on the full netlist, so the worst paths of the other three are not known there.
 - The small-matrix engine synthesized alone misses the clock on its netlist by 149.4 ps (TNS -1,356.7 ps) on 34 endpoints, all in the first product and shift of the gain (``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``). Its estimate meets the clock and its layout meets setup.
 - The packer synthesized alone misses the clock on its netlist by 138 ps (``make synth TOP=kt_pack_flat RTL_F=syn/kt_pack_flat.f``). Its estimate and its layout meet it.
-- Several unit runs predate the RTL of this release. The small-matrix engine row of the unit table was taken on the equalization engine alone, the step engine row behind a wrapper that the shared array has since removed, and the transform pass run on the 21-bit IDFT. The whole IDFT has not been synthesized with 23-bit values.
+- Several unit runs predate even the earlier RTL of the unit layouts. The small-matrix engine row of the unit table was taken on the equalization engine alone, the step engine row behind a wrapper that the shared array has since removed, and the transform pass run on the 21-bit IDFT. The whole IDFT has not been synthesized with 23-bit values.
 - The precoder taps, which decide on a link's beat in the cycle it is offered and pass the ready of the ingress and scheduler links, have not been synthesized or timed alone. Neither have the operand selection in front of the shared array of the small-matrix engine and the eight-term group sum of the norm.
 - The flat synthesis of the top with the Gram array at 64 lanes ran out of memory at 13.3 GB after 18 minutes, so ``make netlist`` keeps every module with its own ports. Nothing is optimised across module borders there, and its estimate (91 ps short of 3,125 ps, with no path across a border timed) is not that of a flat build.
 
@@ -74,8 +73,8 @@ Design
 - At 16 layers adaptive mode is bound by the small-matrix engine, at 129.1 cycles per subcarrier at (64, 16) against the Gram array's 82, and 24.5 at (64, 8) against 33 (``make test-sme_step``, both streams busy). Approximate mode takes 63.0, 62.9 and 66.1 cycles per subcarrier at (64, 8) for K = 1, 2 and 3, and 134.9, 179.6 and 229.8 at (64, 16), bound by the step intake and the initializer rather than by the array.
 - At 16 layers the scheduler takes 58.0 cycles per subcarrier in exact mode beside the engine's 48 (``make test-sched_sme``). The Gram array's 82 cycles hide it at 64 antennas, but at 32 antennas and 16 layers (41 cycles) it would bound exact jobs.
 - The small-matrix engine needs 12 ceil(U/4) output cycles per subcarrier, so four layer-REs per cycle hold only when U is a multiple of 4.
-- The exact 16-layer job on 136 RBs is bound by the write port (16 outstanding bursts with responses 200 cycles after the last beat, 13,510 bursts at one per 13.3 cycles, read from a handshake trace of ``make perf``). That is above the architecture's estimate of about 166,000 cycles, which would need more outstanding bursts or larger gathers.
-- The elaboration check warns of about 40 reads past the end of arrays whose depth is not a power of two (FIFO, RAM wrappers, Gram array, ingress). By construction the index never gets there, but the netlist's value for such a read is undefined.
+- The drain of the packer reads 3 G + 1 bank slots per run, 13 cycles at G = 4, close to the write port's pace of about 13.3 cycles per burst at 16 outstanding. At (64, 16) the Gram array still sets the rate (``make perf``).
+- The RAM and FIFO wrappers read zero past a depth that is not a power of two, and the Gram array and the ingress read padded copies. No test reaches those zero arms, so they add branches that ``make coverage`` counts as missed.
 - A read or write port whose ARREADY or AWREADY never comes while IDs are still free times its bursts out one by one, and only raises the fatal event once all 16 IDs are held.
 - Each DMA manager issues at most one burst address every two cycles, so a stream of one-beat bursts would be capped at half a beat per cycle.
 - ``kt_dma_rd`` with data below 128 bits would make a burst of zero beats at a 4 KB boundary, because the page's beat count does not fit its 9-bit count. The design uses 512 and 1,024 bits only, and that limit has no elaboration check.
@@ -131,7 +130,7 @@ Tests
 - ``top_abort_wide`` places each timeout abort at the failing burst's address handshake plus ``TIMEOUT`` rather than observing it, and its check on reads of the aborted job fails only on reads after the job's status record, because the specification bounds no earlier ones. A late ``RLAST`` is not among its kinds of failure. ``top_rlast`` and the unit test ``dma_rd`` plant one, on jobs and bursts of their own.
 - ``top_precoder_backpressure``, ``top_precoder_abort`` and ``top_dfts_backpressure`` stop the write port far longer than the 10% of withheld ready that the cycle bound assumes. Every cycle in which the port stood still after a job's count had started is added to that job's bound, so these tests check the bound of the specification plus the stopped time.
 - ``top_precoder_abort`` cannot see the abort of its timeout kind at the ports, so it takes the abort to fall ``TIMEOUT`` cycles after the failing burst's address handshake and cuts the write port's stop pieces so that this cycle lies inside one, at least 100 cycles from either end. A handshake more than about 3,900 cycles before the port stops could not be placed that way, and the test then fails. Seeds 1 to 10 pass (``make test-top_precoder_abort SEED=n``).
-- In ``top_precoder`` at ``SEED=3`` the first job (32 antennas, 16 layers, 4 RBs) took 16,609 cycles against its cycle bound of 17,408 (95.4%), the closest any job came to its bound in a sweep of the top-level tests at seeds 2 and 3. A short 16-layer job with more write backpressure could exceed the bound.
+- In ``top_precoder`` at ``SEED=3`` the first job (32 antennas, 16 layers, 4 RBs) took 16,761 cycles against its cycle bound of 17,408 (96.3%), because its four RBs now form one packer group and the whole drain follows the last beat. It took 16,609 cycles (95.4%) with groups of two RBs. A short 16-layer job with more write backpressure could exceed the bound.
 - The scratch fence monitor counts a scratch write burst as answered once its address is ``TIMEOUT`` cycles old, while the block times the response from the burst's last data beat. A scratch read issued in between is not reported.
 - After a scratch write error the scratch bytes of the failed burst's 4 KB page are not known, so the model claims no LLR of a row that reads that page. ``top_dfts_errors`` checks that every such LLR is written exactly once, not its value.
 - ``top_dfts`` draws up to 8 layers and 16 RBs per job at its default plusargs, beside one 270-RB job. Sixteen layers run only with ``+max_layers=16``.
