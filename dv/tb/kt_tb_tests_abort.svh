@@ -17,7 +17,7 @@
   // while a read of an earlier half is outstanding, so the last points hold a burst of an earlier
   // half until a later RB shows the state at the ports. The memory returns bursts out of order in
   // these points, because a held burst would otherwise stop every later burst of its port.
-  localparam int unsigned WideRbs = 4;
+  localparam int unsigned WideRbs = 6;
   localparam int unsigned WideHalfLines = 16 * 24;  // channel lines of one half at 16 layers
   localparam int unsigned WideSampleBeats = 12 * 24;  // sample beats of one RB at 64 antennas
   localparam int unsigned WideTimeout = 3000;
@@ -337,9 +337,9 @@
     abort_wide_phase(14, 1, 2, 0, 5, 7, 4, 0, 0);
 
     // the last RB, up to its last LLR lines
-    abort_wide_phase(15, 1, 3, 0, 0, 0, 1, 600, 0);
-    abort_wide_phase(16, 1, 3, 1, 15, 23, 1, -1, 0);
-    abort_wide_phase(17, 1, 3, 1, 7, 23, 3, 0, 1);
+    abort_wide_phase(15, 1, WideRbs - 1, 0, 0, 0, 1, 600, 0);
+    abort_wide_phase(16, 1, WideRbs - 1, 1, 15, 23, 1, -1, 0);
+    abort_wide_phase(17, 1, WideRbs - 1, 1, 7, 23, 3, 0, 1);
 
     // an earlier read held until a later RB waits between its halves, then a timeout and an early
     // RLAST in the same state
