@@ -16,13 +16,13 @@ No feature of the specification is missing from the default build. Every unit ru
 Targets not met or not measured
 -------------------------------
 
-- Adaptive mode with every step promoted is to run no slower than exact mode. On the full carrier it takes 122,235 cycles alone against 121,680 (0.46% more) and 120,166 cycles per slot for two slots back to back against 119,613 (0.46% more), so ``make perf`` fails on both comparisons. A 24-RB job takes 3.9% longer (``top_promotion_rate``, listed above). The other lines of ``make perf`` pass.
-- A 270-RB adaptive job at 64 antennas and 8 layers takes 176,037 cycles with one DFT-s-OFDM layer and 214,010 with two (``make perf``, design figures), against 119,949 per CP-OFDM slot of 273 RBs. The second layer adds 37,973 cycles, about one point per cycle, but the first adds about 56,600. The rest is close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles). That reading of the figures has not been measured.
-- The ``make perf`` figures are from seed 1, on the RTL with the banked storage of the step engine. ``make perf`` has not been run since the write manager's event order, the read manager's ID hold after a final beat without ``RLAST``, the packer's limit of 16 layers and the shared grant module went in. The first three act only on jobs with write errors, a broken ``RLAST`` or a layer count outside 1 to 16, none of which ``make perf`` runs. The grant module left the cycle count of every job unchanged in the tests run before and after it. The figures are therefore expected to hold, but they have not been measured again.
-- The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 102 ps to spare (``make synth``), but four units miss the clock on the unbuffered netlist, by up to 12,270 ps in the IDFT behind an inverter that drives 327 loads unbuffered. The clock has not been timed on a layout of the full design. The figures per unit are in ``doc/design.rst`` (section "Synthesis of the units").
-- The cost of the precoder export has not been measured on equal channels. With the export on both jobs ``make perf`` measures 120,284 cycles per slot against 119,969 without it, but its two jobs draw channels of their own (860 steps promoted against 1,101), so the two figures do not compare like for like.
+- Adaptive mode with every step promoted is to run no slower than exact mode. On the full carrier it takes 121,614 cycles alone against 120,919 (0.57% more) and 119,835 cycles per slot for two slots back to back against 119,371 (0.39% more), so ``make perf`` fails on both comparisons. A 24-RB job takes 3.9% longer (``top_promotion_rate``, listed above). The other lines of ``make perf`` pass.
+- A 270-RB adaptive job at 64 antennas and 8 layers takes 175,692 cycles with one DFT-s-OFDM layer and 214,935 with two (``make perf``, design figures), against 119,630 per CP-OFDM slot of 273 RBs. The second layer adds 39,243 cycles, about one point per cycle, but the first adds about 56,000. The rest is close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles). That reading of the figures has not been measured.
+- An exact job at 32 antennas, 16 layers and 136 RBs takes 134,062 cycles (``make perf``, design figure), 82.1 cycles per subcarrier, against the Gram array's 41 and the 58 window words per subcarrier of the scheduler at 16 layers. The figure equals the Cholesky interval C(U) = 82 of the cycle bound, but what sets it has not been traced.
+- On the earlier RTL the full-size design met 3,125 ps at the slow corner by the synthesis estimate with 102 ps to spare (``make synth``), but four units missed the clock on the unbuffered netlist, by up to 12,270 ps in the IDFT behind an inverter that drives 327 loads unbuffered. ``make synth`` has not been run on the current RTL, and the clock has not been timed on a layout of the full design. The figures per unit are in ``doc/design.rst`` (section "Synthesis of the units").
+- The cost of the precoder export has not been measured on equal channels. With the export on both jobs ``make perf`` measures 119,739 cycles per slot against 119,630 without it, but its two jobs draw channels of their own (531 and 586 steps promoted against 0 and 4), so the two figures do not compare like for like.
 - ``sched:progress`` of ``make formal`` takes about 400 s of CPU, above the five minutes aimed at for one task.
-- ``.ci/run`` has been run on 8 cores only. It needs about 13,700 s of CPU (13,718 s in its last clean-clone run, each step's figure on its line in ``build/ci``), so on a 2-core machine it would take about 114 minutes by that figure, just under the 120 minutes that CI allows, and a 2-core run has not been tried. The 8-core run took 1,894 s, past the half hour aimed at. Further cuts that were found and not made: the testbench's large checking tasks are inlined into every test process (52 MB of C++ compiled in two Verilator builds), the four-state simulator compiles the top-level testbench again for every top-level test (about 10 s of CPU each), and the top_min coverage build compiles at -O0 for three short runs (about 365 s of CPU). In CI the Verilator smoke test runs on the coverage build of the top-level testbench, so a broken coverage build fails both steps.
+- The top-level coverage runs of ``.ci/run`` start only once every unit run has started, so on a machine with many cores they may leave a tail behind the other steps. In the two-core run of ``README.rst`` the two cores stayed busy throughout, and the tail has not been measured on eight cores. The ``top_min`` coverage build compiles at -O0 for three short runs (about 220 s of CPU), because its top parameters differ from those of the default testbench and it cannot share that build.
 
 Sign-off not complete
 ---------------------
@@ -101,8 +101,8 @@ Accuracy and error bounds
 - In approximate mode at 40 dB between layers, steps pass only at two layers or at low SNR in ``top_bound``. At four or eight layers and 30 dB every such step is promoted, so the bound is held there on few layers only. The bound monitor assumes that job IDs are unique within a run, which every test keeps.
 - The robustness share of target 3 takes a step as over the bound from a double-precision base inverse, while the design steps from an 18-bit one. Steps within that rounding of tau can go either way, which the 99% share allows.
 - In ``adaptive_accuracy`` at 3% delay spread every non-base step exceeds tau = 2^-5 in the float model as well, so the -30 dB figure there rests on promotion. The jobs at 1% delay spread carry steps that pass.
-- ``make perf`` draws channels with taps up to 40 samples of a 4096-point symbol (1%), so target 1 is measured at the promotion load of that delay spread, 566 and 535 of the 3,003 steps of a slot. ``top_promotion_rate`` compares full promotion with exact mode within 1%, because the two runs see different channel data.
-- ``make perf`` draws each job's inputs when the job is built, after the earlier jobs have run, so a change of timing gives later jobs other channels. The jobs of target 1 promote 317 and 309 steps at seed 1. At seeds 2 and 3 full promotion is 1.18% slower and 0.09% faster than exact mode alone, and 0.14% and 0.37% slower in two slots, so the full-promotion comparison of ``make perf`` varies with the seed by more than the margin it tests.
+- ``make perf`` draws channels with taps up to 40 samples of a 4096-point symbol (1%), so target 1 is measured at the promotion load of the channels it draws, which at seed 1 on this RTL is 0 and 4 of the 3,003 steps of each job, against 317 and 309 on the RTL before the packer's larger gathers. Full promotion is measured apart, on jobs with tau = 0. ``top_promotion_rate`` compares full promotion with exact mode within 1%, because the two runs see different channel data.
+- ``make perf`` draws each job's inputs when the job is built, after the earlier jobs have run, so a change of timing gives later jobs other channels. On the earlier RTL at seeds 2 and 3 full promotion was 1.18% slower and 0.09% faster than exact mode alone, and 0.14% and 0.37% slower in two slots, so the full-promotion comparison of ``make perf`` varies with the seed by more than the margin it tests. ``make perf`` has run at seed 1 only on this RTL.
 - The IDFT error bound is not derived for every input. The estimate for twiddle errors that line up under a saturated peak is about 20 LSB against the peak limit of 22 LSB. Full-scale corners reach 0.08 of the RMS limit and 0.25 of the peak limit (``make test-model_idft_saturation``), and inputs that gather their energy into one stage reach 0.45 and 0.29 (``make test-model_idft_gathered``). ``make test-idft`` holds the bound against ``numpy.fft`` on 97 transforms of one seed only.
 - The precoder's error bound is a first-order bound and is claimed only where ``kappa^1.5 U 2^-14.5 <= 1/8``. Of the 90 drawn blocks of ``make test-precoder``, 9 (square 16-antenna channels and identical users) are outside that range and are held bit-exact only. After a loading of 2^-8 the 34 ``LOADED`` RBs of ``make test-model_selftest`` (identical layers without noise) have kappa from 170 to several hundred, so none of them is inside the claim. Their weights are held only against the float value of their own inverse, with the hn and output terms of the bound.
 - The precoder test takes X as the correctly rounded inverse of A' in most RBs. Only 12 RBs take the Cholesky engine's inverse (from the C++ model), and for those the error is measured (at most 0.30 of the bound on 9 of them) but no bound is stated.
