@@ -18,7 +18,7 @@ Targets not met or not measured
 
 - Adaptive mode with every step promoted is to run no slower than exact mode. On the full carrier it takes 121,614 cycles alone against 120,919 (0.57% more) and 119,835 cycles per slot for two slots back to back against 119,371 (0.39% more), so ``make perf`` fails on both comparisons. A 24-RB job takes 3.9% longer (``top_promotion_rate``, listed above). The other lines of ``make perf`` pass.
 - A 270-RB adaptive job at 64 antennas and 8 layers takes 175,692 cycles with one DFT-s-OFDM layer and 214,935 with two (``make perf``, design figures), against 119,630 per CP-OFDM slot of 273 RBs. The second layer adds 39,243 cycles, about one point per cycle, but the first adds about 56,000. The rest is close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles). That reading of the figures has not been measured.
-- An exact job at 32 antennas, 16 layers and 136 RBs takes 134,062 cycles (``make perf``, design figure), 82.1 cycles per subcarrier, against the Gram array's 41 and the 58 window words per subcarrier of the scheduler at 16 layers. The figure equals the Cholesky interval C(U) = 82 of the cycle bound, but what sets it has not been traced.
+- An exact job at 32 antennas, 16 layers and 136 RBs takes 134,062 cycles (``make perf``, design figure), 82.1 cycles per subcarrier, against the Gram array's 41 and the 58 window words per subcarrier of the scheduler at 16 layers. The figure is close to the Cholesky interval C(U) = 82 of the cycle bound, but what sets it has not been traced.
 - On the earlier RTL the full-size design met 3,125 ps at the slow corner by the synthesis estimate with 102 ps to spare (``make synth``), but four units missed the clock on the unbuffered netlist, by up to 12,270 ps in the IDFT behind an inverter that drives 327 loads unbuffered. ``make synth`` has not been run on the current RTL, and the clock has not been timed on a layout of the full design. The figures per unit are in ``doc/design.rst`` (section "Synthesis of the units").
 - The cost of the precoder export has not been measured on equal channels. With the export on both jobs ``make perf`` measures 119,739 cycles per slot against 119,630 without it, but its two jobs draw channels of their own (531 and 586 steps promoted against 0 and 4), so the two figures do not compare like for like.
 - ``sched:progress`` of ``make formal`` takes about 400 s of CPU, above the five minutes aimed at for one task.
