@@ -1060,7 +1060,7 @@ Every row comes from the RTL before the changes named at the head of "Synthesis 
      - Routing
      - Setup slack and TNS, WC / BC
      - Hold slack and TNS, WC / BC
-   * - ``kt_demap_lane``
+   * - ``kt_demap_lane``, current RTL
      - 24,327 (0)
      - 28,559 nets, 0 open, 0 rule errors
      - +738.4 / +1,633.4 ps, TNS 0 / 0
@@ -1141,7 +1141,7 @@ Equivalence of the routed units
 
 The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST`` set to the routed ``6_final.v``, proves five routed units equal to their RTL of that time. The precoder and the scheduler were laid out again on the RTL of that release for the proof, and their layouts match their rows above figure for figure. The rows of the read and write managers and of the packer are the layouts whose netlists were checked.
 
-- ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset.
+- ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset. The routed lane of the current RTL passes in 43 s with its synthesis on its 64 output bits, and its reference holds no unknown value.
 - ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles, on the RTL of that time. Its reference no longer holds an unknown constant, because the producer index is now written under one enable with a two-way data select.
 - ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, in 10 s on its 720 output bits. The write manager was laid out again on the RTL of that time for the proof (the row above). Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the skid buffer, at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
 - ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The read manager was laid out again for the proof on the RTL of that time, which keeps a burst's ID after a final beat without ``RLAST`` (the row above). Its reference holds unknown constants of the same form in the request split registers and in the error code and detail of each of the 16 IDs.
