@@ -1075,11 +1075,11 @@ Every row comes from the RTL before the changes named at the head of "Synthesis 
      - 1,247,286 nets, 0 open, 0 rule errors
      - +309.4 / +1,119.6 ps, TNS 0 / 0
      - +38.1 / -4.2 ps, TNS 0 / -11.7 ps
-   * - ``kt_pack_flat``
-     - 87,899 (96)
-     - 97,140 nets, 0 open, 0 rule errors
-     - +10.7 / +1,305.4 ps, TNS 0 / 0
-     - +15.5 / +15.2 ps, TNS 0 / 0
+   * - ``kt_pack_flat``, current RTL
+     - 92,758 (56)
+     - 98,940 nets, 0 open, 0 rule errors
+     - +7.4 / +1,309.1 ps, TNS 0 / 0
+     - +38.9 / +28.5 ps, TNS 0 / 0
    * - ``kt_dma_wr_flat``, current RTL
      - 14,636 (0)
      - 15,329 nets, 0 open, 0 rule errors
@@ -1132,7 +1132,7 @@ The transform pass holds 260 RAM macros of 128 x 64 and 23 register files of 32 
 
 The small-matrix engine is laid out on a die of 600 x 600 um (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``). Its worst hold path at BC runs from the input port ``mat_data[132]`` into the write data of a Y RAM macro, and the others from X RAM entries into their read registers and from a FIFO write pointer into its macro. The hold repair after global routing ended at +14.2 ps on the wires of global routing. The clock tree is built with ``-max_skew 40`` (``syn/kt_sme_flat.mk``) and reaches its 195,099 sinks between 608 and 644 ps at WC and between 373 and 418 ps at BC on the placement, against 507 to 963 ps at WC for the tree built without a limit. The run took 82 minutes with ``JOBS=4`` and 15.8 GB at its peak, in detailed routing.
 
-The packer misses hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a margin, from a line buffer macro's read data through one cell into a FIFO register whose clock arrives about 240 ps later (``make pnr PNR_UNITS=kt_pack_flat`` with the margin removed, 87,855 cells, setup +234.4 / +1,414.5 ps). ``syn/kt_pack_flat.mk`` therefore sets a hold margin of 20 ps for the repair, and the table gives the layout with that margin. The other units are laid out without it.
+On the earlier RTL the packer missed hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a margin, from a line buffer macro's read data through one cell into a FIFO register whose clock arrives about 240 ps later (``make pnr PNR_UNITS=kt_pack_flat`` with the margin removed, 87,855 cells, setup +234.4 / +1,414.5 ps). On the current RTL a margin of 20 ps still left -1.0 ps (TNS -1.0 ps) at the slow corner, on one path from the lane input ``llr_lane[101]`` into the fill skid buffer, which had +20.1 ps on the wires of global routing (84,515 cells, setup +47.3 / +1,332.2 ps, hold +17.1 ps at BC). ``syn/kt_pack_flat.mk`` therefore sets a hold margin of 40 ps for the repair, and the table gives the layout with that margin. The hold repair after clock tree synthesis stops at its buffer limit (about 16,190 buffers) with either margin, and the repair after global routing inserts the rest. The other units are laid out without a margin.
 
 We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners. The small-matrix engine counts its budgets from the arrival at its earliest register clock pin in each corner instead (``PORT_BUDGET_PER_CORNER=1`` in ``syn/kt_sme_flat.mk``), because its tree is about 235 ps slower at WC than at BC and every input would miss hold at WC by that much.
 
@@ -1147,7 +1147,7 @@ The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST
 - ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The routed read manager of the current RTL passes in 8 s with its synthesis. Its reference holds unknown constants of the same form in the request split registers (``split_valid``, ``split_addr``, ``split_beats`` and ``split_route``) and in the error code and detail of each of the 16 IDs.
 - ``EQ_UNIT=kt_precoder_flat``, with the same reset, in 208 s on its 540 output bits and the 5,892 pins of its 166 RAM macros. Its reference reads an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM. Every read sets the row register to 0, so only its power-up value can select the missing row.
 
-With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer passes in 85 s (668 output bits, 7,872 macro pins), the routed scheduler in 94 s (3,613 output bits, 28,268 macro pins), the routed ingress with 11,533 compare points in under 5 minutes, and the routed Cholesky core in 15 minutes with its synthesis (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``). The packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner.
+With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL passes in 64 s with its synthesis (668 output bits, 4,576 pins of its 56 macros), the routed scheduler in 94 s (3,613 output bits, 28,268 macro pins), the routed ingress with 11,533 compare points in under 5 minutes, and the routed Cholesky core in 15 minutes with its synthesis (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``). The packer's reference holds unknown constants (finding ``x Const``) as the default input of case selects that load registers of its fill, drain and statistics parts, their skid buffers and ``req_q_valid``. On the earlier RTL the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner.
 
 Netlist of the top
 ~~~~~~~~~~~~~~~~~~
