@@ -1065,11 +1065,11 @@ Every row comes from the RTL before the changes named at the head of "Synthesis 
      - 28,559 nets, 0 open, 0 rule errors
      - +738.4 / +1,633.4 ps, TNS 0 / 0
      - +52.5 / +20.4 ps, TNS 0 / 0
-   * - ``kt_chol_core`` (three contexts)
-     - 334,477 (40)
-     - 391,021 nets, 0 open, 0 rule errors
-     - +860.2 / +1,703.4 ps, TNS 0 / 0
-     - +11.7 / +14.9 ps, TNS 0 / 0
+   * - ``kt_chol_core`` (three contexts), current RTL
+     - 337,303 (40)
+     - 393,862 nets, 0 open, 0 rule errors
+     - +871.2 / +1,721.0 ps, TNS 0 / 0
+     - +36.4 / +14.2 ps, TNS 0 / 0
    * - ``kt_sme_flat`` (equalization and steps on one array), not met
      - 1,178,117 (55)
      - 1,247,286 nets, 0 open, 0 rule errors
@@ -1147,7 +1147,7 @@ The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST
 - ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The routed read manager of the current RTL passes in 8 s with its synthesis. Its reference holds unknown constants of the same form in the request split registers (``split_valid``, ``split_addr``, ``split_beats`` and ``split_route``) and in the error code and detail of each of the 16 IDs.
 - ``EQ_UNIT=kt_precoder_flat``, with the same reset, in 208 s on its 540 output bits and the 5,892 pins of its 166 RAM macros. Its reference reads an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM. Every read sets the row register to 0, so only its power-up value can select the missing row.
 
-With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL passes in 64 s with its synthesis (668 output bits, 4,576 pins of its 56 macros), the routed scheduler in 94 s (3,613 output bits, 28,268 macro pins), the routed ingress of the current RTL with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 110 s with its synthesis, and the routed Cholesky core in 15 minutes with its synthesis (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``). The ingress's reference holds unknown constants at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, and a finding ``x Index`` that was not followed further. The packer's reference holds unknown constants (finding ``x Const``) as the default input of case selects that load registers of its fill, drain and statistics parts, their skid buffers and ``req_q_valid``. On the earlier RTL the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner.
+With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL passes in 64 s with its synthesis (668 output bits, 4,576 pins of its 56 macros), the routed scheduler in 94 s (3,613 output bits, 28,268 macro pins), the routed ingress of the current RTL with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 110 s with its synthesis, and the routed Cholesky core of the current RTL in 3.4 minutes with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``). The Cholesky core's reference holds the findings ``x Const`` and ``x Index``, which were not followed further. The ingress's reference holds unknown constants at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, and a finding ``x Index`` that was not followed further. The packer's reference holds unknown constants (finding ``x Const``) as the default input of case selects that load registers of its fill, drain and statistics parts, their skid buffers and ``req_q_valid``. On the earlier RTL the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner.
 
 Netlist of the top
 ~~~~~~~~~~~~~~~~~~
