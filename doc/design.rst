@@ -1050,7 +1050,7 @@ Layout of the units
 
 Each unit is synthesized alone and laid out by the stock flow with ``syn/config.mk`` and ``syn/constraints.sdc`` at 3,125 ps, and timed after routing on the extracted wires at the slow (WC) and fast (BC) ASAP7 corners. Every unit is run by ``make pnr PNR_UNITS=<unit>``, with the Gram array at 64 lanes and the Cholesky core with three contexts (``PNR_PARAMS_<unit>`` in the Makefile). The cell count leaves out taps and fill. A routed unit has every signal net with a wire, and the router's rule and antenna counts are zero.
 
-Every row comes from the RTL before the changes named at the head of "Synthesis of the units". The ingress took about 10 minutes with ``JOBS=8`` on an otherwise idle machine, the Gram array about 30 minutes with ``JOBS=2``, the Cholesky core 18.6 minutes and 5.3 GB with ``JOBS=4``, and the IDFT 22.1 minutes and 5.8 GB. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
+Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` on a machine shared with other runs, where the ingress took 10.5 minutes and 4.4 GB, the Cholesky core 7.3 minutes and 5.2 GB, the precoder 4.8 minutes and 3.2 GB, the packer 5.6 minutes and 2.1 GB, and each of the other four under 1.5 minutes. The other rows come from the RTL before the changes named at the head of "Synthesis of the units". On that RTL the ingress took about 10 minutes with ``JOBS=8`` on an otherwise idle machine, the Gram array about 30 minutes with ``JOBS=2``, the Cholesky core 18.6 minutes and 5.3 GB with ``JOBS=4``, and the IDFT 22.1 minutes and 5.8 GB. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
 
 .. list-table::
    :header-rows: 1
