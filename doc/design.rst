@@ -1050,7 +1050,7 @@ Layout of the units
 
 Each unit is synthesized alone and laid out by the stock flow with ``syn/config.mk`` and ``syn/constraints.sdc`` at 3,125 ps, and timed after routing on the extracted wires at the slow (WC) and fast (BC) ASAP7 corners. Every unit is run by ``make pnr PNR_UNITS=<unit>``, with the Gram array at 64 lanes and the Cholesky core with three contexts (``PNR_PARAMS_<unit>`` in the Makefile). The cell count leaves out taps and fill. A routed unit has every signal net with a wire, and the router's rule and antenna counts are zero.
 
-Every row comes from the RTL before the changes named at the head of "Synthesis of the units". The ingress took about 10 minutes with ``JOBS=8`` on an otherwise idle machine, the Gram array about 30 minutes with ``JOBS=2``, the Cholesky core 18.6 minutes and 5.3 GB with ``JOBS=4``, and the IDFT 22.1 minutes and 5.8 GB. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
+Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` on a machine shared with other runs, where the ingress took 10.5 minutes and 4.4 GB, the Cholesky core 7.3 minutes and 5.2 GB, the precoder 4.8 minutes and 3.2 GB, the packer 5.6 minutes and 2.1 GB, and each of the other four under 1.5 minutes. The other rows come from the RTL before the changes named at the head of "Synthesis of the units". On that RTL the ingress took about 10 minutes with ``JOBS=8`` on an otherwise idle machine, the Gram array about 30 minutes with ``JOBS=2``, the Cholesky core 18.6 minutes and 5.3 GB with ``JOBS=4``, and the IDFT 22.1 minutes and 5.8 GB. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
 
 .. list-table::
    :header-rows: 1
@@ -1060,27 +1060,27 @@ Every row comes from the RTL before the changes named at the head of "Synthesis 
      - Routing
      - Setup slack and TNS, WC / BC
      - Hold slack and TNS, WC / BC
-   * - ``kt_demap_lane``
+   * - ``kt_demap_lane``, current RTL
      - 24,327 (0)
      - 28,559 nets, 0 open, 0 rule errors
      - +738.4 / +1,633.4 ps, TNS 0 / 0
      - +52.5 / +20.4 ps, TNS 0 / 0
-   * - ``kt_chol_core`` (three contexts)
-     - 334,477 (40)
-     - 391,021 nets, 0 open, 0 rule errors
-     - +860.2 / +1,703.4 ps, TNS 0 / 0
-     - +11.7 / +14.9 ps, TNS 0 / 0
+   * - ``kt_chol_core`` (three contexts), current RTL
+     - 337,303 (40)
+     - 393,862 nets, 0 open, 0 rule errors
+     - +871.2 / +1,721.0 ps, TNS 0 / 0
+     - +36.4 / +14.2 ps, TNS 0 / 0
    * - ``kt_sme_flat`` (equalization and steps on one array), not met
      - 1,178,117 (55)
      - 1,247,286 nets, 0 open, 0 rule errors
      - +309.4 / +1,119.6 ps, TNS 0 / 0
      - +38.1 / -4.2 ps, TNS 0 / -11.7 ps
-   * - ``kt_pack_flat``
-     - 87,899 (96)
-     - 97,140 nets, 0 open, 0 rule errors
-     - +10.7 / +1,305.4 ps, TNS 0 / 0
-     - +15.5 / +15.2 ps, TNS 0 / 0
-   * - ``kt_dma_wr_flat``
+   * - ``kt_pack_flat``, current RTL
+     - 92,758 (56)
+     - 98,940 nets, 0 open, 0 rule errors
+     - +7.4 / +1,309.1 ps, TNS 0 / 0
+     - +38.9 / +28.5 ps, TNS 0 / 0
+   * - ``kt_dma_wr_flat``, current RTL
      - 14,636 (0)
      - 15,329 nets, 0 open, 0 rule errors
      - +1,852.5 / +2,164.9 ps, TNS 0 / 0
@@ -1090,12 +1090,12 @@ Every row comes from the RTL before the changes named at the head of "Synthesis 
      - 448,209 nets, 0 open, 0 rule errors
      - +257.6 / +1,319.4 ps, TNS 0 / 0
      - +1.9 / +13.9 ps, TNS 0 / 0
-   * - ``kt_dma_rd_flat`` (1,024-bit data)
+   * - ``kt_dma_rd_flat`` (1,024-bit data), current RTL
      - 19,417 (0)
      - 20,567 nets, 0 open, 0 rule errors
      - +1,796.2 / +2,123.4 ps, TNS 0 / 0
      - +32.0 / +30.5 ps, TNS 0 / 0
-   * - ``kt_ctl_flat`` (registers and job queue)
+   * - ``kt_ctl_flat`` (registers and job queue), current RTL
      - 28,566 (0)
      - 29,319 nets, 0 open, 0 rule errors
      - +1,065.8 / +1,495.8 ps, TNS 0 / 0
@@ -1105,16 +1105,16 @@ Every row comes from the RTL before the changes named at the head of "Synthesis 
      - 205,709 nets, 0 open, 0 rule errors
      - +938.8 / +1,625.7 ps, TNS 0 / 0
      - +27.1 / +24.2 ps, TNS 0 / 0
-   * - ``kt_precoder_flat``
-     - 184,908 (166)
-     - 217,165 nets, 0 open, 0 rule errors
-     - +665.2 / +1,601.1 ps, TNS 0 / 0
-     - +25.9 / +9.1 ps, TNS 0 / 0
-   * - ``kt_ingress_flat``
-     - 290,101 (36)
-     - 301,002 nets, 0 open, 0 rule errors
-     - +1,387.8 / +1,627.8 ps, TNS 0 / 0
-     - +32.2 / +13.8 ps, TNS 0 / 0
+   * - ``kt_precoder_flat``, current RTL
+     - 179,062 (166)
+     - 211,478 nets, 0 open, 0 rule errors
+     - +604.3 / +1,540.2 ps, TNS 0 / 0
+     - +53.0 / +3.4 ps, TNS 0 / 0
+   * - ``kt_ingress_flat``, current RTL
+     - 290,634 (36)
+     - 301,535 nets, 0 open, 0 rule errors
+     - +1,370.4 / +1,658.5 ps, TNS 0 / 0
+     - +48.2 / +15.3 ps, TNS 0 / 0
    * - ``kt_idft_flat``
      - 336,025 (260)
      - 396,244 nets, 0 open, 0 rule errors
@@ -1132,22 +1132,22 @@ The transform pass holds 260 RAM macros of 128 x 64 and 23 register files of 32 
 
 The small-matrix engine is laid out on a die of 600 x 600 um (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``). Its worst hold path at BC runs from the input port ``mat_data[132]`` into the write data of a Y RAM macro, and the others from X RAM entries into their read registers and from a FIFO write pointer into its macro. The hold repair after global routing ended at +14.2 ps on the wires of global routing. The clock tree is built with ``-max_skew 40`` (``syn/kt_sme_flat.mk``) and reaches its 195,099 sinks between 608 and 644 ps at WC and between 373 and 418 ps at BC on the placement, against 507 to 963 ps at WC for the tree built without a limit. The run took 82 minutes with ``JOBS=4`` and 15.8 GB at its peak, in detailed routing.
 
-The packer misses hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a margin, from a line buffer macro's read data through one cell into a FIFO register whose clock arrives about 240 ps later (``make pnr PNR_UNITS=kt_pack_flat`` with the margin removed, 87,855 cells, setup +234.4 / +1,414.5 ps). ``syn/kt_pack_flat.mk`` therefore sets a hold margin of 20 ps for the repair, and the table gives the layout with that margin. The other units are laid out without it.
+On the earlier RTL the packer missed hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a margin, from a line buffer macro's read data through one cell into a FIFO register whose clock arrives about 240 ps later (``make pnr PNR_UNITS=kt_pack_flat`` with the margin removed, 87,855 cells, setup +234.4 / +1,414.5 ps). On the current RTL a margin of 20 ps still left -1.0 ps (TNS -1.0 ps) at the slow corner, on one path from the lane input ``llr_lane[101]`` into the fill skid buffer, which had +20.1 ps on the wires of global routing (84,515 cells, setup +47.3 / +1,332.2 ps, hold +17.1 ps at BC). ``syn/kt_pack_flat.mk`` therefore sets a hold margin of 40 ps for the repair, and the table gives the layout with that margin. The hold repair after clock tree synthesis stops at its buffer limit (about 16,190 buffers) with either margin, and the repair after global routing inserts the rest. The other units are laid out without a margin.
 
 We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners. The small-matrix engine counts its budgets from the arrival at its earliest register clock pin in each corner instead (``PORT_BUDGET_PER_CORNER=1`` in ``syn/kt_sme_flat.mk``), because its tree is about 235 ps slower at WC than at BC and every input would miss hold at WC by that much.
 
 Equivalence of the routed units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST`` set to the routed ``6_final.v``, proves five routed units equal to their RTL of that time. The precoder and the scheduler were laid out again on the RTL of that release for the proof, and their layouts match their rows above figure for figure. The rows of the read and write managers and of the packer are the layouts whose netlists were checked.
+The equivalence check (its target is in ``tools/README.rst``) is run with ``EQ_NETLIST`` set to the routed ``6_final.v``. Every row marked "current RTL" is the layout whose netlist was checked, and each of these netlists is proved equal to its RTL with ``EQ_GOLDEN_X=dont_care``, that is wherever the RTL is defined, with the verdict ``EQUIVALENT`` (exit 0). Each of them also passes the full claim (``EQ_GOLDEN_X=free``, the default), in which the netlist must agree whatever value an unknown of the reference holds. The scheduler was laid out and proved on the earlier RTL only.
 
-- ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset.
-- ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles, on the RTL of that time. Its reference no longer holds an unknown constant, because the producer index is now written under one enable with a two-way data select.
-- ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, in 10 s on its 720 output bits. The write manager was laid out again on the RTL of that time for the proof (the row above). Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the skid buffer, at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
-- ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The read manager was laid out again for the proof on the RTL of that time, which keeps a burst's ID after a final beat without ``RLAST`` (the row above). Its reference holds unknown constants of the same form in the request split registers and in the error code and detail of each of the 16 IDs.
-- ``EQ_UNIT=kt_precoder_flat``, with the same reset, in 208 s on its 540 output bits and the 5,892 pins of its 166 RAM macros. Its reference reads an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM. Every read sets the row register to 0, so only its power-up value can select the missing row.
+- ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset. The routed lane of the current RTL passes in 43 s with its synthesis on its 64 output bits, and in 37 s with the full claim. Its reference holds no unknown value.
+- ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles. The routed unit of the current RTL passes in 13 s with its synthesis on its 2,741 output bits, and in 10 s with the full claim. Its reference holds no unknown constant, because the producer index is written under one enable with a two-way data select.
+- ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, on its 720 output bits. The routed write manager of the current RTL passes in 7 s with its synthesis, and in 6 s with the full claim. Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the skid buffer, at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
+- ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The routed read manager of the current RTL passes in 8 s with its synthesis, and in 7 s with the full claim. Its reference holds unknown constants of the same form in the request split registers (``split_valid``, ``split_addr``, ``split_beats`` and ``split_route``) and in the error code and detail of each of the 16 IDs.
+- ``EQ_UNIT=kt_precoder_flat``, with the same reset, on its 540 output bits and the 5,892 pins of its 166 RAM macros. The routed precoder of the current RTL passes in 121 s with its synthesis and ``EQ_GOLDEN_X=dont_care``, and in 110 s with the full claim. Its reference holds the finding ``x Const``, whose cells were not located further. On the earlier RTL the reference read an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM, and the routed precoder passed with the full claim in 208 s.
 
-With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer passes in 85 s (668 output bits, 7,872 macro pins), the routed scheduler in 94 s (3,613 output bits, 28,268 macro pins), the routed ingress with 11,533 compare points in under 5 minutes, and the routed Cholesky core in 15 minutes with its synthesis (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``). The packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner.
+With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL passes in 64 s with its synthesis (668 output bits, 4,576 pins of its 56 macros) and in 30 s with the full claim, the routed scheduler of the earlier RTL in 94 s (3,613 output bits, 28,268 macro pins), the routed ingress of the current RTL with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 110 s with its synthesis (and in 98 s with the full claim), and the routed Cholesky core of the current RTL in 3.4 minutes with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``) and in 3.3 minutes with the full claim. The Cholesky core's reference holds the findings ``x Const`` and ``x Index``, which were not followed further. The ingress's reference holds unknown constants at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, and a finding ``x Index`` that was not followed further. The packer's reference holds unknown constants (finding ``x Const``) as the default input of case selects that load registers of its fill, drain and statistics parts, their skid buffers and ``req_q_valid``. On the earlier RTL, whose gather banks could be read past their end, the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner.
 
 Netlist of the top
 ~~~~~~~~~~~~~~~~~~
