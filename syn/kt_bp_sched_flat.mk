@@ -3,3 +3,8 @@
 # default utilization, so the core is made larger to leave the macro pins
 # channels.
 export CORE_UTILIZATION = 30
+
+# The tree is built with a limit on its skew, because the hold repair of
+# the layout without one inserted 45,043 buffers, about a quarter of the
+# unit's cells. CTS_ARGS replaces the flow's own arguments.
+export CTS_ARGS = -max_skew 40
