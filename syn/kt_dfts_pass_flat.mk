@@ -6,3 +6,8 @@
 export DIE_AREA  = 0 0 540 540
 export CORE_AREA = 5 5 535 535
 export MACRO_PLACEMENT_TCL = $(dir $(SDC_FILE))macro_columns.tcl
+
+# The tree is built with a limit on its skew, because the hold repair of
+# the layout without one inserted 29,792 buffers. CTS_ARGS replaces the
+# flow's own arguments.
+export CTS_ARGS = -max_skew 40
