@@ -1050,7 +1050,7 @@ Layout of the units
 
 Each unit is synthesized alone and laid out by the stock flow with ``syn/config.mk`` and ``syn/constraints.sdc`` at 3,125 ps, and timed after routing on the extracted wires at the slow (WC) and fast (BC) ASAP7 corners. Every unit is run by ``make pnr PNR_UNITS=<unit>``, with the Gram array at 64 lanes and the Cholesky core with three contexts (``PNR_PARAMS_<unit>`` in the Makefile). The cell count leaves out taps and fill. A routed unit has every signal net with a wire, and the router's rule and antenna counts are zero.
 
-Every row comes from the RTL before the changes named at the head of "Synthesis of the units". The ingress took about 10 minutes with ``JOBS=8`` on an otherwise idle machine, the Gram array about 30 minutes with ``JOBS=2``, the Cholesky core 18.6 minutes and 5.3 GB with ``JOBS=4``, and the IDFT 22.1 minutes and 5.8 GB. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
+Every row that is not marked as taken on the current RTL comes from the RTL before the changes named at the head of "Synthesis of the units". The ingress took about 10 minutes with ``JOBS=8`` on an otherwise idle machine, the Gram array about 30 minutes with ``JOBS=2``, the Cholesky core 18.6 minutes and 5.3 GB with ``JOBS=4``, and the IDFT 22.1 minutes and 5.8 GB. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
 
 .. list-table::
    :header-rows: 1
@@ -1100,11 +1100,11 @@ Every row comes from the RTL before the changes named at the head of "Synthesis 
      - 29,319 nets, 0 open, 0 rule errors
      - +1,065.8 / +1,495.8 ps, TNS 0 / 0
      - +29.8 / +27.6 ps, TNS 0 / 0
-   * - ``kt_bp_sched_flat``
-     - 191,428 (200)
-     - 205,709 nets, 0 open, 0 rule errors
-     - +938.8 / +1,625.7 ps, TNS 0 / 0
-     - +27.1 / +24.2 ps, TNS 0 / 0
+   * - ``kt_bp_sched_flat``, current RTL
+     - 170,573 (210)
+     - 185,434 nets, 0 open, 0 rule errors
+     - +1,185.9 / +1,668.4 ps, TNS 0 / 0
+     - +74.2 / +13.1 ps, TNS 0 / 0
    * - ``kt_precoder_flat``
      - 184,908 (166)
      - 217,165 nets, 0 open, 0 rule errors
@@ -1126,7 +1126,7 @@ Every row comes from the RTL before the changes named at the head of "Synthesis 
      - +572.0 / +1,866.9 ps, TNS 0 / 0
      - +53.5 / +13.5 ps, TNS 0 / 0
 
-On the earlier RTL, with window banks of 928 words, the laid-out scheduler held 186 macros of 64 x 64 and 14 of 32 x 46 in a core at 30% utilization (``syn/kt_bp_sched_flat.mk``), about 73,600 um^2 of macros with halos. The platform has no larger two-port macro that routes clean. The 128 x 64 register file has M4 power pins 24 nm from its edge pins, where wide M4 needs 72 nm, and a layout of the window banks alone kept 6,610 rule errors on 128 x 64 macros and routed clean on 64 x 64 ones. The RAM wrapper therefore does not offer that macro, and in the full design the precoder's channel tap FIFO takes 68 macros of 64 x 64 instead of 34 of 128 x 64.
+On the earlier RTL, with window banks of 928 words, the laid-out scheduler held 186 macros of 64 x 64 and 14 of 32 x 46 in a core at 30% utilization (``syn/kt_bp_sched_flat.mk``), about 73,600 um^2 of macros with halos. On the current RTL the window takes 196 macros, and the unit still routes clean at 30% utilization with 210 macros (``make pnr PNR_UNITS=kt_bp_sched_flat JOBS=3``, 8.9 minutes and 3.5 GB at its peak on a machine shared with other layouts). Its clock tree is built with ``-max_skew 40`` and reaches its 28,818 sinks between 522 and 535 ps at WC on the placement. The hold repair still inserts 21,880 buffers (17,045 after the clock tree and 4,835 after global routing), 12.8% of the cells, against 45,043 on the earlier RTL without the limit. The worst endpoints of the first repair are write data pins of the step rows macros, on paths from the input ports (WNS -178.6 ps at WC). The port budgets count from the earliest clock arrival over both corners, which is 299 ps at BC, so at WC every input path meets a register clock about 225 ps later than its budget assumes. The small-matrix engine counts its budgets per corner for this reason, and the scheduler has not been laid out with that setting. The platform has no larger two-port macro that routes clean. The 128 x 64 register file has M4 power pins 24 nm from its edge pins, where wide M4 needs 72 nm, and a layout of the window banks alone kept 6,610 rule errors on 128 x 64 macros and routed clean on 64 x 64 ones. The RAM wrapper therefore does not offer that macro, and in the full design the precoder's channel tap FIFO takes 68 macros of 64 x 64 instead of 34 of 128 x 64.
 
 The transform pass holds 260 RAM macros of 128 x 64 and 23 register files of 32 x 46, each with its signal pins along one edge. The macro placer packs them about 2 um apart over the whole die, with a pin edge facing the gap in 220 of the 230 pairs of neighbouring macros, and global routing of that placement stopped on congestion (22,940 overflowing edges), every overflowing gcell within 3 um of a macro and most of them on M6 and M7. ``syn/macro_columns.tcl`` therefore places the macros in columns whose pin edges face channels of standard cells (13 columns of 23 and 7 channels of 42.3 um on a 540 x 540 um die), and the unit routes in 28.5 minutes and 6.1 GB. The IDFT is laid out with the same column placement. The worst setup path of the transform pass at WC runs from the fence tag of the pass into the read slot's filled flags through about 40 hold buffers.
 
@@ -1139,7 +1139,7 @@ We time the ports after clock tree synthesis with the budgets of ``syn/constrain
 Equivalence of the routed units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST`` set to the routed ``6_final.v``, proves five routed units equal to their RTL of that time. The precoder and the scheduler were laid out again on the RTL of that release for the proof, and their layouts match their rows above figure for figure. The rows of the read and write managers and of the packer are the layouts whose netlists were checked.
+The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST`` set to the routed ``6_final.v``, proves five routed units equal to their RTL of that time. The precoder was laid out again on the RTL of that release for the proof, and its layout matches its row above figure for figure. The rows of the read and write managers and of the packer are the layouts whose netlists were checked.
 
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset.
 - ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles, on the RTL of that time. Its reference no longer holds an unknown constant, because the producer index is now written under one enable with a two-way data select.
@@ -1147,7 +1147,7 @@ The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST
 - ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The read manager was laid out again for the proof on the RTL of that time, which keeps a burst's ID after a final beat without ``RLAST`` (the row above). Its reference holds unknown constants of the same form in the request split registers and in the error code and detail of each of the 16 IDs.
 - ``EQ_UNIT=kt_precoder_flat``, with the same reset, in 208 s on its 540 output bits and the 5,892 pins of its 166 RAM macros. Its reference reads an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM. Every read sets the row register to 0, so only its power-up value can select the missing row.
 
-With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer passes in 85 s (668 output bits, 7,872 macro pins), the routed scheduler in 94 s (3,613 output bits, 28,268 macro pins), the routed ingress with 11,533 compare points in under 5 minutes, and the routed Cholesky core in 15 minutes with its synthesis (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``). The packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner.
+With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer passes in 85 s (668 output bits, 7,872 macro pins), the routed scheduler of the current RTL in 76 s (3,613 output bits, 29,708 pins of its 210 macros, ``make equiv EQ_UNIT=kt_bp_sched_flat EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``), whose reference no longer holds an x, z or undriven finding, the routed ingress with 11,533 compare points in under 5 minutes, and the routed Cholesky core in 15 minutes with its synthesis (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``). The packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner.
 
 Netlist of the top
 ~~~~~~~~~~~~~~~~~~
