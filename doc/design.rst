@@ -1120,11 +1120,11 @@ Every row that is not marked as taken on the current RTL comes from the RTL befo
      - 396,244 nets, 0 open, 0 rule errors
      - +334.2 / +1,367.0 ps, TNS 0 / 0
      - +40.4 / +13.7 ps, TNS 0 / 0
-   * - ``kt_gram_flat`` (64 lanes)
-     - 760,698 (20)
-     - 803,410 nets, 0 open, 0 rule errors
-     - +572.0 / +1,866.9 ps, TNS 0 / 0
-     - +53.5 / +13.5 ps, TNS 0 / 0
+   * - ``kt_gram_flat`` (64 lanes), current RTL
+     - 751,204 (20)
+     - 793,916 nets, 0 open, 0 rule errors
+     - +661.0 / +1,873.1 ps, TNS 0 / 0
+     - +55.9 / +12.9 ps, TNS 0 / 0
 
 On the earlier RTL, with window banks of 928 words, the laid-out scheduler held 186 macros of 64 x 64 and 14 of 32 x 46 in a core at 30% utilization (``syn/kt_bp_sched_flat.mk``), about 73,600 um^2 of macros with halos. On the current RTL the window takes 196 macros, and the unit still routes clean at 30% utilization with 210 macros (``make pnr PNR_UNITS=kt_bp_sched_flat JOBS=3``, 8.9 minutes and 3.5 GB at its peak on a machine shared with other layouts). Its clock tree is built with ``-max_skew 40`` and reaches its 28,818 sinks between 522 and 535 ps at WC on the placement. The hold repair still inserts 21,880 buffers (17,045 after the clock tree and 4,835 after global routing), 12.8% of the cells, against 45,043 on the earlier RTL without the limit. The worst endpoints of the first repair are write data pins of the step rows macros, on paths from the input ports (WNS -178.6 ps at WC). The port budgets count from the earliest clock arrival over both corners, which is 299 ps at BC, so at WC every input path meets a register clock about 225 ps later than its budget assumes. The small-matrix engine counts its budgets per corner for this reason, and the scheduler has not been laid out with that setting. The platform has no larger two-port macro that routes clean. The 128 x 64 register file has M4 power pins 24 nm from its edge pins, where wide M4 needs 72 nm, and a layout of the window banks alone kept 6,610 rule errors on 128 x 64 macros and routed clean on 64 x 64 ones. The RAM wrapper therefore does not offer that macro, and in the full design the precoder's channel tap FIFO takes 68 macros of 64 x 64 instead of 34 of 128 x 64.
 
@@ -1147,7 +1147,7 @@ The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST
 - ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The read manager was laid out again for the proof on the RTL of that time, which keeps a burst's ID after a final beat without ``RLAST`` (the row above). Its reference holds unknown constants of the same form in the request split registers and in the error code and detail of each of the 16 IDs.
 - ``EQ_UNIT=kt_precoder_flat``, with the same reset, in 208 s on its 540 output bits and the 5,892 pins of its 166 RAM macros. Its reference reads an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM. Every read sets the row register to 0, so only its power-up value can select the missing row.
 
-With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer passes in 85 s (668 output bits, 7,872 macro pins), the routed scheduler of the current RTL in 76 s (3,613 output bits, 29,708 pins of its 210 macros, ``make equiv EQ_UNIT=kt_bp_sched_flat EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``), whose reference no longer holds an x, z or undriven finding, the routed ingress with 11,533 compare points in under 5 minutes, and the routed Cholesky core in 15 minutes with its synthesis (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``). The packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner.
+With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer passes in 85 s (668 output bits, 7,872 macro pins), the routed scheduler of the current RTL in 76 s (3,613 output bits, 29,708 pins of its 210 macros, ``make equiv EQ_UNIT=kt_bp_sched_flat EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``), whose reference no longer holds an x, z or undriven finding, the routed ingress with 11,533 compare points in under 5 minutes, and the routed Cholesky core in 15 minutes with its synthesis (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``). The routed Gram array of the current RTL at 64 lanes passes in the same way in 243 s (1,155 output bits, 2,880 pins of its 20 macros, ``make equiv EQ_UNIT=kt_gram_flat EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``). Its reference holds the findings ``x MemRead``, ``x Const`` and ``x Index``, which have not been traced. The packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner.
 
 Netlist of the top
 ~~~~~~~~~~~~~~~~~~
