@@ -1147,7 +1147,7 @@ The equivalence check (its target is in ``tools/README.rst``), with ``EQ_NETLIST
 - ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The read manager was laid out again for the proof on the RTL of that time, which keeps a burst's ID after a final beat without ``RLAST`` (the row above). Its reference holds unknown constants of the same form in the request split registers and in the error code and detail of each of the 16 IDs.
 - ``EQ_UNIT=kt_precoder_flat``, with the same reset, in 208 s on its 540 output bits and the 5,892 pins of its 166 RAM macros. Its reference reads an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM. Every read sets the row register to 0, so only its power-up value can select the missing row.
 
-With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer passes in 85 s (668 output bits, 7,872 macro pins), the routed scheduler of the current RTL in 76 s (3,613 output bits, 29,708 pins of its 210 macros, ``make equiv EQ_UNIT=kt_bp_sched_flat EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``), whose reference no longer holds an x, z or undriven finding, the routed ingress with 11,533 compare points in under 5 minutes, and the routed Cholesky core in 15 minutes with its synthesis (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``). The routed Gram array of the current RTL at 64 lanes passes in the same way in 243 s (1,155 output bits, 2,880 pins of its 20 macros, ``make equiv EQ_UNIT=kt_gram_flat EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``). Its reference holds the findings ``x MemRead``, ``x Const`` and ``x Index``, which have not been traced. The packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner.
+With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer passes in 85 s (668 output bits, 7,872 macro pins), the routed scheduler of the current RTL in 76 s (3,613 output bits, 29,708 pins of its 210 macros, ``make equiv EQ_UNIT=kt_bp_sched_flat EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``), whose reference no longer holds an x, z or undriven finding, the routed ingress with 11,533 compare points in under 5 minutes, and the routed Cholesky core in 15 minutes with its synthesis (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``). The routed Gram array of the current RTL at 64 lanes passes in the same way in 243 s (1,155 output bits, 2,880 pins of its 20 macros, ``make equiv EQ_UNIT=kt_gram_flat EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``). Its reference holds the findings ``x MemRead``, ``x Const`` and ``x Index``, which have not been traced. The routed transform pass of the current RTL, with its IDFT and without black boxes beyond its 283 RAM macros, passes in the same way in 140 s (452 output bits, 21,678 macro pins, ``make equiv EQ_UNIT=kt_dfts_pass_flat EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``). Its reference holds the findings ``x Index`` and ``x Const``, which have not been traced either. The packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner.
 
 Netlist of the top
 ~~~~~~~~~~~~~~~~~~
