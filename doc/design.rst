@@ -1126,9 +1126,9 @@ Every row that is not marked as taken on the current RTL comes from the RTL befo
      - +661.0 / +1,873.1 ps, TNS 0 / 0
      - +55.9 / +12.9 ps, TNS 0 / 0
 
-On the earlier RTL, with window banks of 928 words, the laid-out scheduler held 186 macros of 64 x 64 and 14 of 32 x 46 in a core at 30% utilization (``syn/kt_bp_sched_flat.mk``), about 73,600 um^2 of macros with halos. On the current RTL the window takes 196 macros, and the unit still routes clean at 30% utilization with 210 macros (``make pnr PNR_UNITS=kt_bp_sched_flat JOBS=3``, 8.9 minutes and 3.5 GB at its peak on a machine shared with other layouts). Its clock tree is built with ``-max_skew 40`` and reaches its 28,818 sinks between 522 and 535 ps at WC on the placement. The hold repair still inserts 21,880 buffers (17,045 after the clock tree and 4,835 after global routing), 12.8% of the cells, against 45,043 on the earlier RTL without the limit. The worst endpoints of the first repair are write data pins of the step rows macros, on paths from the input ports (WNS -178.6 ps at WC). The port budgets count from the earliest clock arrival over both corners, which is 299 ps at BC, so at WC every input path meets a register clock about 225 ps later than its budget assumes. The small-matrix engine counts its budgets per corner for this reason, and the scheduler has not been laid out with that setting. The platform has no larger two-port macro that routes clean. The 128 x 64 register file has M4 power pins 24 nm from its edge pins, where wide M4 needs 72 nm, and a layout of the window banks alone kept 6,610 rule errors on 128 x 64 macros and routed clean on 64 x 64 ones. The RAM wrapper therefore does not offer that macro, and in the full design the precoder's channel tap FIFO takes 68 macros of 64 x 64 instead of 34 of 128 x 64.
+On the earlier RTL, with window banks of 928 words, the laid-out scheduler held 186 macros of 64 x 64 and 14 of 32 x 46 in a core at 30% utilization (``syn/kt_bp_sched_flat.mk``), about 73,600 um^2 of macros with halos. On the current RTL the window takes 196 macros, and the unit still routes clean at 30% utilization with 210 macros (``make pnr PNR_UNITS=kt_bp_sched_flat JOBS=3``, 8.9 minutes and 3.5 GB at its peak on a machine shared with other layouts). Its clock tree is built with ``-max_skew 40`` and reaches its 28,818 sinks between 522 and 535 ps at WC on the placement. The hold repair still inserts 21,880 buffers (17,045 after the clock tree and 4,835 after global routing), 12.8% of the cells, against 45,043 on the earlier RTL without the limit. The worst endpoints of the first repair are write data pins of the step rows macros, on paths from the input ports (WNS -178.6 ps at WC). The port budgets count from the earliest clock arrival over both corners, which is 299 ps at BC, so at WC every input path meets a register clock about 225 ps later than its budget assumes. The small-matrix engine counts its budgets per corner for this reason. With ``PORT_BUDGET_PER_CORNER=1`` given to ``make pnr PNR_UNITS=kt_bp_sched_flat`` in the environment, the repair inserted 2,121 hold buffers (1.4% of 150,608 cells), and that layout routed clean with +50.7 / +13.5 ps of hold slack. The setting is not in ``syn/kt_bp_sched_flat.mk``, and the table gives the layout without it. The platform has no larger two-port macro that routes clean. The 128 x 64 register file has M4 power pins 24 nm from its edge pins, where wide M4 needs 72 nm, and a layout of the window banks alone kept 6,610 rule errors on 128 x 64 macros and routed clean on 64 x 64 ones. The RAM wrapper therefore does not offer that macro, and in the full design the precoder's channel tap FIFO takes 68 macros of 64 x 64 instead of 34 of 128 x 64.
 
-The transform pass holds 260 RAM macros of 128 x 64 and 23 register files of 32 x 46, each with its signal pins along one edge. The macro placer packs them about 2 um apart over the whole die, with a pin edge facing the gap in 220 of the 230 pairs of neighbouring macros, and global routing of that placement stopped on congestion (22,940 overflowing edges), every overflowing gcell within 3 um of a macro and most of them on M6 and M7. ``syn/macro_columns.tcl`` therefore places the macros in columns whose pin edges face channels of standard cells (13 columns of 23 and 7 channels of 42.3 um on a 540 x 540 um die), and the unit routed in 28.5 minutes and 6.1 GB on the earlier RTL. The IDFT is laid out with the same column placement. On the current RTL the clock tree of the transform pass is built with ``-max_skew 40`` (``syn/kt_dfts_pass_flat.mk``) and reaches its 52,909 sinks between 542 and 556 ps at WC on the placement. The hold repair inserts 19,342 buffers (8,623 after the clock tree and 10,719 after global routing), 5.1% of the cells, against 29,792 on the earlier RTL without the limit. The worst endpoints of the first repair are write data pins of the read buffer's macros (WNS -183.5 ps at WC), and the port budgets count from the earliest arrival of 312 ps at BC, as in the scheduler. The layout took 7.9 minutes and 6.0 GB at its peak (``make pnr PNR_UNITS=kt_dfts_pass_flat JOBS=3``). Its worst setup path at WC runs from an accumulator of the IDFT's first stage into its hold register.
+The transform pass holds 260 RAM macros of 128 x 64 and 23 register files of 32 x 46, each with its signal pins along one edge. The macro placer packs them about 2 um apart over the whole die, with a pin edge facing the gap in 220 of the 230 pairs of neighbouring macros, and global routing of that placement stopped on congestion (22,940 overflowing edges), every overflowing gcell within 3 um of a macro and most of them on M6 and M7. ``syn/macro_columns.tcl`` therefore places the macros in columns whose pin edges face channels of standard cells (13 columns of 23 and 7 channels of 42.3 um on a 540 x 540 um die), and the unit routed in 28.5 minutes and 6.1 GB on the earlier RTL. The IDFT is laid out with the same column placement. On the current RTL the clock tree of the transform pass is built with ``-max_skew 40`` (``syn/kt_dfts_pass_flat.mk``) and reaches its 52,909 sinks between 542 and 556 ps at WC on the placement. The hold repair inserts 19,342 buffers (8,623 after the clock tree and 10,719 after global routing), 5.1% of the cells, against 29,792 on the earlier RTL without the limit. The worst endpoints of the first repair are write data pins of the read buffer's macros (WNS -183.5 ps at WC), and the port budgets count from the earliest arrival of 312 ps at BC, as in the scheduler. With ``PORT_BUDGET_PER_CORNER=1`` in the environment the repair inserted 1,721 hold buffers (0.5% of 359,283 cells) and the layout routed clean with +45.1 / +17.1 ps of hold slack, but the table gives the layout without it. The layout took 7.9 minutes and 6.0 GB at its peak (``make pnr PNR_UNITS=kt_dfts_pass_flat JOBS=3``). Its worst setup path at WC runs from an accumulator of the IDFT's first stage into its hold register.
 
 The small-matrix engine is laid out on a die of 600 x 600 um (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``). Its worst hold path at BC runs from the input port ``mat_data[132]`` into the write data of a Y RAM macro, and the others from X RAM entries into their read registers and from a FIFO write pointer into its macro. The hold repair after global routing ended at +14.2 ps on the wires of global routing. The clock tree is built with ``-max_skew 40`` (``syn/kt_sme_flat.mk``) and reaches its 195,099 sinks between 608 and 644 ps at WC and between 373 and 418 ps at BC on the placement, against 507 to 963 ps at WC for the tree built without a limit. The run took 82 minutes with ``JOBS=4`` and 15.8 GB at its peak, in detailed routing.
 
