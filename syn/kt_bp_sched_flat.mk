@@ -8,3 +8,9 @@ export CORE_UTILIZATION = 30
 # the layout without one inserted 45,043 buffers, about a quarter of the
 # unit's cells. CTS_ARGS replaces the flow's own arguments.
 export CTS_ARGS = -max_skew 40
+
+# Port budgets count from one register's clock pin in each corner. The
+# earliest arrival over both corners comes from BC, so at WC every input
+# would meet its register about 225 ps late and the hold repair would pad
+# nearly every input path.
+export PORT_BUDGET_PER_CORNER = 1

@@ -11,3 +11,9 @@ export MACRO_PLACEMENT_TCL = $(dir $(SDC_FILE))macro_columns.tcl
 # the layout without one inserted 29,792 buffers. CTS_ARGS replaces the
 # flow's own arguments.
 export CTS_ARGS = -max_skew 40
+
+# Port budgets count from one register's clock pin in each corner. The
+# earliest arrival over both corners comes from BC, so at WC every input
+# would meet its register about 225 ps late and the hold repair would pad
+# nearly every input path.
+export PORT_BUDGET_PER_CORNER = 1
