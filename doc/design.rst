@@ -1060,7 +1060,12 @@ Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` 
      - Routing
      - Setup slack and TNS, WC / BC
      - Hold slack and TNS, WC / BC
-   * - ``kt_demap_lane``, current RTL
+   * - ``kt_demap_flat`` (the whole demapper), current RTL
+     - 118,975 (0)
+     - 136,050 nets, 0 open, 0 rule errors
+     - +754.4 / +1,768.7 ps, TNS 0 / 0
+     - +41.8 / +14.2 ps, TNS 0 / 0
+   * - ``kt_demap_lane`` (one lane of the demapper), current RTL
      - 24,327 (0)
      - 28,559 nets, 0 open, 0 rule errors
      - +738.4 / +1,633.4 ps, TNS 0 / 0
@@ -1076,10 +1081,10 @@ Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` 
      - +309.4 / +1,119.6 ps, TNS 0 / 0
      - +38.1 / -4.2 ps, TNS 0 / -11.7 ps
    * - ``kt_pack_flat``, current RTL
-     - 92,758 (56)
-     - 98,940 nets, 0 open, 0 rule errors
-     - +7.4 / +1,309.1 ps, TNS 0 / 0
-     - +38.9 / +28.5 ps, TNS 0 / 0
+     - 81,826 (56)
+     - 88,004 nets, 0 open, 0 rule errors
+     - +105.8 / +1,383.6 ps, TNS 0 / 0
+     - +14.8 / +25.7 ps, TNS 0 / 0
    * - ``kt_dma_wr_flat``, current RTL
      - 14,636 (0)
      - 15,329 nets, 0 open, 0 rule errors
@@ -1132,7 +1137,7 @@ The transform pass holds 260 RAM macros of 128 x 64 and 23 register files of 32 
 
 The small-matrix engine is laid out on a die of 600 x 600 um (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``). Its worst hold path at BC runs from the input port ``mat_data[132]`` into the write data of a Y RAM macro, and the others from X RAM entries into their read registers and from a FIFO write pointer into its macro. The hold repair after global routing ended at +14.2 ps on the wires of global routing. The clock tree is built with ``-max_skew 40`` (``syn/kt_sme_flat.mk``) and reaches its 195,099 sinks between 608 and 644 ps at WC and between 373 and 418 ps at BC on the placement, against 507 to 963 ps at WC for the tree built without a limit. The run took 82 minutes with ``JOBS=4`` and 15.8 GB at its peak, in detailed routing.
 
-On the earlier RTL the packer missed hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a margin, from a line buffer macro's read data through one cell into a FIFO register whose clock arrives about 240 ps later (``make pnr PNR_UNITS=kt_pack_flat`` with the margin removed, 87,855 cells, setup +234.4 / +1,414.5 ps). On the current RTL a margin of 20 ps still left -1.0 ps (TNS -1.0 ps) at the slow corner, on one path from the lane input ``llr_lane[101]`` into the fill skid buffer, which had +20.1 ps on the wires of global routing (84,515 cells, setup +47.3 / +1,332.2 ps, hold +17.1 ps at BC). ``syn/kt_pack_flat.mk`` therefore sets a hold margin of 40 ps for the repair, and the table gives the layout with that margin. The hold repair after clock tree synthesis stops at its buffer limit (about 16,190 buffers) with either margin, and the repair after global routing inserts the rest. The other units are laid out without a margin.
+On the earlier RTL the packer missed hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a margin, from a line buffer macro's read data through one cell into a FIFO register whose clock arrives about 240 ps later (``make pnr PNR_UNITS=kt_pack_flat`` with the margin removed, 87,855 cells, setup +234.4 / +1,414.5 ps). On the current RTL a margin of 20 ps still left -1.0 ps (TNS -1.0 ps) at the slow corner, on one path from the lane input ``llr_lane[101]`` into the fill skid buffer, which had +20.1 ps on the wires of global routing (84,515 cells, setup +47.3 / +1,332.2 ps, hold +17.1 ps at BC). ``syn/kt_pack_flat.mk`` therefore sets a hold margin of 40 ps for the repair. With that margin and one port budget over both corners the packer met hold with +38.9 / +28.5 ps but setup at WC with only +7.4 ps (92,758 cells), and the hold repair after clock tree synthesis stopped at its buffer limit (about 16,190 buffers). The file now also counts the port budgets per corner, and the table gives that layout (``make pnr PNR_UNITS=kt_pack_flat JOBS=3``, 2.7 minutes and 2.1 GB), with +105.8 ps of setup slack at WC and 15,084 hold buffers (13,197 after the clock tree and 1,887 after global routing), 18% of its cells. Where they sit has not been traced. The other units are laid out without a margin.
 
 We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners. The small-matrix engine, the scheduler and the transform pass count their budgets from the arrival at their earliest register clock pin in each corner instead (``PORT_BUDGET_PER_CORNER=1`` in their files under ``syn/``), because their trees are about 225 to 235 ps slower at WC than at BC and every input would meet its register that much later than its budget assumes.
 
@@ -1141,13 +1146,14 @@ Equivalence of the routed units
 
 The equivalence check (its target is in ``tools/README.rst``) is run with ``EQ_NETLIST`` set to the routed ``6_final.v``. Every row marked "current RTL" is the layout whose netlist was checked, and each of these netlists is proved equal to its RTL with ``EQ_GOLDEN_X=dont_care``, that is wherever the RTL is defined, with the verdict ``EQUIVALENT`` (exit 0). Each of them also passes the full claim (``EQ_GOLDEN_X=free``, the default), in which the netlist must agree whatever value an unknown of the reference holds. The Gram array has not been run with the full claim.
 
+- ``EQ_UNIT=kt_demap_flat``, the whole demapper, with ``EQ_RESET="rst_n: 0"``. The routed unit of the current RTL passes in 91 s with its synthesis, and in 94 s with the full claim. Its reference holds the finding ``x MemRead``, the contents of a RAM before its first write.
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset. The routed lane of the current RTL passes in 43 s with its synthesis on its 64 output bits, and in 37 s with the full claim. Its reference holds no unknown value.
 - ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles. The routed unit of the current RTL passes in 13 s with its synthesis on its 2,741 output bits, and in 10 s with the full claim. Its reference holds no unknown constant, because the producer index is written under one enable with a two-way data select.
 - ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, on its 720 output bits. The routed write manager of the current RTL passes in 7 s with its synthesis, and in 6 s with the full claim. Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the skid buffer, at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
 - ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The routed read manager of the current RTL passes in 8 s with its synthesis, and in 7 s with the full claim. Its reference holds unknown constants of the same form in the request split registers (``split_valid``, ``split_addr``, ``split_beats`` and ``split_route``) and in the error code and detail of each of the 16 IDs.
 - ``EQ_UNIT=kt_precoder_flat``, with the same reset, on its 540 output bits and the 5,892 pins of its 166 RAM macros. The routed precoder of the current RTL passes in 121 s with its synthesis and ``EQ_GOLDEN_X=dont_care``, and in 110 s with the full claim. Its reference holds the finding ``x Const``, whose cells were not located further. On the earlier RTL the reference read an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM, and the routed precoder passed with the full claim in 208 s.
 
-With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL passes in 64 s with its synthesis (668 output bits, 4,576 pins of its 56 macros) and in 30 s with the full claim, the routed scheduler of the current RTL in 41 s with its synthesis (3,613 output bits, 29,708 pins of its 210 macros) and in 50 s with the full claim, whose reference holds no x, z or undriven finding, the routed ingress of the current RTL with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 110 s with its synthesis (and in 98 s with the full claim), and the routed Cholesky core of the current RTL in 3.4 minutes with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``) and in 3.3 minutes with the full claim. The Cholesky core's reference holds the findings ``x Const`` and ``x Index``, which were not followed further. The ingress's reference holds unknown constants at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, and a finding ``x Index`` that was not followed further. The packer's reference holds unknown constants (finding ``x Const``) as the default input of case selects that load registers of its fill, drain and statistics parts, their skid buffers and ``req_q_valid``. On the earlier RTL, whose gather banks could be read past their end, the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner. The routed Gram array of the current RTL at 64 lanes passes with ``EQ_GOLDEN_X=dont_care`` in 243 s (1,155 output bits, 2,880 pins of its 20 macros), and its reference holds the findings ``x MemRead``, ``x Const`` and ``x Index``, which have not been traced. The routed transform pass of the current RTL, with its IDFT and no black boxes beyond its 283 RAM macros, passes in the same way in 241 s with its synthesis (452 output bits, 21,678 macro pins), and with the full claim in 205 s. Its reference holds the findings ``x Index`` and ``x Const``, which have not been traced either. Each of these runs names the unit in ``EQ_UNIT`` with ``EQ_RESET="rst_n: 0"``.
+With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL passes in 27 s with its synthesis (668 output bits, 4,576 pins of its 56 macros) and in 25 s with the full claim, the routed scheduler of the current RTL in 41 s with its synthesis (3,613 output bits, 29,708 pins of its 210 macros) and in 50 s with the full claim, whose reference holds no x, z or undriven finding, the routed ingress of the current RTL with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 110 s with its synthesis (and in 98 s with the full claim), and the routed Cholesky core of the current RTL in 3.4 minutes with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``) and in 3.3 minutes with the full claim. The Cholesky core's reference holds the findings ``x Const`` and ``x Index``, which were not followed further. The ingress's reference holds unknown constants at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, and a finding ``x Index`` that was not followed further. The packer's reference holds unknown constants (finding ``x Const``) as the default input of case selects that load registers of its fill, drain and statistics parts, their skid buffers and ``req_q_valid``. On the earlier RTL, whose gather banks could be read past their end, the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner. The routed Gram array of the current RTL at 64 lanes passes with ``EQ_GOLDEN_X=dont_care`` in 243 s (1,155 output bits, 2,880 pins of its 20 macros), and its reference holds the findings ``x MemRead``, ``x Const`` and ``x Index``, which have not been traced. The routed transform pass of the current RTL, with its IDFT and no black boxes beyond its 283 RAM macros, passes in the same way in 241 s with its synthesis (452 output bits, 21,678 macro pins), and with the full claim in 205 s. Its reference holds the findings ``x Index`` and ``x Const``, which have not been traced either. Each of these runs names the unit in ``EQ_UNIT`` with ``EQ_RESET="rst_n: 0"``.
 
 Netlist of the top
 ~~~~~~~~~~~~~~~~~~
