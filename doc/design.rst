@@ -570,7 +570,7 @@ Packer
 
 Two gather banks of four lane RAMs (2,304 x 64 bits each, 72 KB per bank) hold one layer-RE per word, with layer l of subcarrier k in lane RAM (k + l) mod 4. A bank gathers G = floor(64 / U) RBs, independent of modulation, so a bank holds 36 G U words per lane and at most 2,304. When G + 1 to 2 G - 1 RBs of a job are left, they are split into two groups that differ by at most one RB, the larger first. The drain reads a run at four subcarriers per cycle, so a full group takes 12 U (3 G + 1) cycles, and a short last group would leave most of that behind the job's last beat. Each (layer, symbol) run of a gather is one write request with exact strobes, and each 64-byte line of the fault map is one request. Only the oldest unfinished job issues requests, so every completion belongs to it.
 
-A lane RAM of 2,304 words would tile as 18 rows of ``fakeram7_128x64`` behind a 5-bit row select, which could address rows that do not exist. Each lane RAM is therefore built as one RAM of 2,048 words and one of 256 words (``kt_pack_bank``), and bit 11 of the word address picks the RAM. At the slow corner the RAM wrapper tiles the lower RAM as one row of two ``fakeram7_2048x39`` and the upper RAM as two rows of ``fakeram7_128x64``. The upper RAM ignores bits 10:8, so an address of 2,304 or more would alias, and the checker asserts that none is used. The one-bit row register of a one-row tiling in ``kt_ram_sp`` can still hold 1 from power-up, as in the line queues, but no read loads that value. Each lane RAM takes 9,362 µm² with the macro halos, and the eight take 74,900 µm², where the 1,152-word lanes of G = floor(32 / U) took 72 macros of 128 x 64 bits and 38,190 µm².
+A lane RAM of 2,304 words would tile as 18 rows of ``fakeram7_128x64`` behind a 5-bit row select, which could address rows that do not exist. Each lane RAM is therefore built as one RAM of 2,048 words and one of 256 words (``kt_pack_bank``), and bit 11 of the word address picks the RAM. At the slow corner the RAM wrapper tiles the lower RAM as one row of two ``fakeram7_2048x39`` and the upper RAM as two rows of ``fakeram7_128x64``. The upper RAM ignores bits 10:8, so an address of 2,304 or more would alias, and the checker asserts that none is used. The one-bit row register of a one-row tiling in ``kt_ram_sp`` can hold 1 only from power-up, and it then selects a padded row that reads zero. Each lane RAM takes 9,362 µm² with the macro halos, and the eight take 74,900 µm², where the 1,152-word lanes of G = floor(32 / U) took 72 macros of 128 x 64 bits and 38,190 µm².
 
 The write port holds each burst about 213 cycles from its address to its response in the memory of target 1, and it keeps 16 bursts outstanding, so it finishes a burst about every 13.3 cycles. At 16 layers a gather of four RBs sends 192 runs of 48 subcarriers, and a 256QAM run is six lines. The table gives the bursts of an exact job at 64 antennas, 16 layers and 136 RBs, every layer 256QAM, and the cycles of the write port at 13.3 cycles per burst. A run that crosses a 4 KB boundary is split by the write manager, and the split count assumes run starts spread evenly over the 64-byte lines of a 4 KB page.
 
