@@ -18,3 +18,10 @@ export CTS_ARGS = -max_skew 40
 # is some 230 ps slower at WC than at BC, and one earliest arrival over both
 # corners would make every input miss hold at WC by that much.
 export PORT_BUDGET_PER_CORNER = 1
+
+# Without a margin the hold repair after global routing ended at +14.2 ps on
+# the wires of global routing, and the routed wires then took about 18 ps of
+# it: hold at BC missed by 4.2 ps on six endpoints, from the input port
+# mat_data into a Y RAM macro and from X RAM entries into their read
+# registers. The repair therefore keeps 25 ps.
+export HOLD_SLACK_MARGIN = 25
