@@ -73,7 +73,7 @@ rm -f $(1).run.json; gatesyn --run-record $(1).run.json --top $(2) $(addprefix -
   status=$$?; grep -E '^(ERROR|Warning|Note: \[FLOW-04)' $(1).log; $(RECORD_CHECK) $(1).run.json $$status
 endef
 
-.PHONY: elab synth synth-paths pnr equiv
+.PHONY: elab synth synth-paths pnr equiv equiv-ref
 
 # ELABORATION CHECK
 # A build also fails on a read whose index can pass the end of its array
@@ -186,18 +186,29 @@ netlist-test:
 # so it runs in the real folder with everything under out/.
 EQ_DIR = $(BUILD_ABS)/equiv/$(EQ_UNIT)
 
+# The reference of the RTL and its findings, of which those that name x, z or
+# undriven nets are printed.
+define eq_reference
+rm -f $(EQ_DIR)/ref.run.json; gatesyn --run-record $(EQ_DIR)/ref.run.json ref --top $(EQ_UNIT) $(addprefix --lib ,$(SYNTH_LIBS)) \
+  -o $(EQ_DIR)/out/ref.v --findings $(EQ_DIR)/out/ref.findings $(eq_box_args) \
+  $(addprefix -D,$(SYNTH_DEFINES)) $(addprefix -G,$(EQ_PARAMS)) -f $(EQ_F) > $(EQ_DIR)/ref.log 2>&1; \
+  $(RECORD_CHECK) $(EQ_DIR)/ref.run.json $$? && \
+  { grep -E '^(x|z|undriven|full_case|parallel_case|latch) ' $(EQ_DIR)/out/ref.findings || true; }
+endef
+
+equiv-ref:
+	$(if $(EQ_UNIT),,$(error EQ_UNIT names no unit))
+	@mkdir -p $(EQ_DIR)/out
+	@rm -f $(EQ_DIR)/out/ref.v.boxes
+	@$(eq_reference)
+
 equiv:
 	$(if $(EQ_UNIT),,$(error EQ_UNIT names no unit))
 	@rm -rf $(EQ_DIR)
 	@mkdir -p $(EQ_DIR)/out
 	@$(call gatesyn_run,$(EQ_DIR)/out/net,$(EQ_UNIT),$(EQ_F),$(EQ_PARAMS),--stages $(EQ_DIR)/out/st $(eq_box_args))
 	$(if $(EQ_NETLIST),@cp $(EQ_NETLIST) $(EQ_DIR)/out/net.v)
-	@rm -f $(EQ_DIR)/ref.run.json
-	@gatesyn --run-record $(EQ_DIR)/ref.run.json ref --top $(EQ_UNIT) $(addprefix --lib ,$(SYNTH_LIBS)) \
-	  -o $(EQ_DIR)/out/ref.v --findings $(EQ_DIR)/out/ref.findings $(eq_box_args) \
-	  $(addprefix -D,$(SYNTH_DEFINES)) $(addprefix -G,$(EQ_PARAMS)) -f $(EQ_F) > $(EQ_DIR)/ref.log 2>&1; \
-	  $(RECORD_CHECK) $(EQ_DIR)/ref.run.json $$?
-	@grep -E '^(x|z|undriven|full_case|parallel_case|latch) ' $(EQ_DIR)/out/ref.findings || true
+	@$(eq_reference)
 	@{ echo "input_paths:"; \
 	   echo "  - ['out/ref.v', 'out/ref.v.boxes']"; \
 	   echo "  - ['out/net.v', 'out/ref.v.boxes']"; \
