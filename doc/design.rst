@@ -1146,14 +1146,18 @@ Equivalence of the routed units
 
 The equivalence check (its target is in ``tools/README.rst``) is run with ``EQ_NETLIST`` set to the routed ``6_final.v``. Every row marked "current RTL" is the layout whose netlist was checked, and each of these netlists is proved equal to its RTL with ``EQ_GOLDEN_X=dont_care``, that is wherever the RTL is defined, with the verdict ``EQUIVALENT`` (exit 0). Each of them also passes the full claim (``EQ_GOLDEN_X=free``, the default), in which the netlist must agree whatever value an unknown of the reference holds. The Gram array was laid out again for its full claim with the same figures, and passes it in 5.5 minutes with its synthesis.
 
-- ``EQ_UNIT=kt_demap_flat``, the whole demapper, with ``EQ_RESET="rst_n: 0"``. The routed unit of the current RTL passes in 91 s with its synthesis, and in 94 s with the full claim. Its reference holds the finding ``x MemRead``, the contents of a RAM before its first write.
+- ``EQ_UNIT=kt_demap_flat``, the whole demapper, with ``EQ_RESET="rst_n: 0"``. The routed unit of the current RTL passes in 91 s with its synthesis, and in 94 s with the full claim. Its reference (``make equiv-ref EQ_UNIT=kt_demap_flat``) holds one unknown value, the finding ``x MemRead``, which is not the contents of a RAM before its first write but the arm of the read of the 12-entry output FIFO (``u_demap.u_fifo``, in flops, ``kt_fifo.sv`` line 69) for read pointers 12 to 15, where the FIFO's own bound test gives zero, so it is never selected.
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset. The routed lane of the current RTL passes in 43 s with its synthesis on its 64 output bits, and in 37 s with the full claim. Its reference holds no unknown value.
 - ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles. The routed unit of the current RTL passes in 13 s with its synthesis on its 2,741 output bits, and in 10 s with the full claim. Its reference holds no unknown constant, because the producer index is written under one enable with a two-way data select.
 - ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, on its 720 output bits. The routed write manager of the current RTL passes in 7 s with its synthesis, and in 6 s with the full claim. Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the skid buffer, at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
 - ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The routed read manager of the current RTL passes in 8 s with its synthesis, and in 7 s with the full claim. Its reference holds unknown constants of the same form in the request split registers (``split_valid``, ``split_addr``, ``split_beats`` and ``split_route``) and in the error code and detail of each of the 16 IDs.
 - ``EQ_UNIT=kt_precoder_flat``, with the same reset, on its 540 output bits and the 5,892 pins of its 166 RAM macros. The routed precoder of the current RTL passes in 121 s with its synthesis and ``EQ_GOLDEN_X=dont_care``, and in 110 s with the full claim. Its reference holds the finding ``x Const``, whose cells were not located further. On the earlier RTL the reference read an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM, and the routed precoder passed with the full claim in 208 s.
 
-With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL passes in 27 s with its synthesis (668 output bits, 4,576 pins of its 56 macros) and in 25 s with the full claim, the routed scheduler of the current RTL in 41 s with its synthesis (3,613 output bits, 29,708 pins of its 210 macros) and in 50 s with the full claim, whose reference holds no x, z or undriven finding, the routed ingress of the current RTL with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 110 s with its synthesis (and in 98 s with the full claim), and the routed Cholesky core of the current RTL in 3.4 minutes with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``) and in 3.3 minutes with the full claim. The Cholesky core's reference holds the findings ``x Const`` and ``x Index``, which were not followed further. The ingress's reference holds unknown constants at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, and a finding ``x Index`` that was not followed further. The packer's reference holds unknown constants (finding ``x Const``) as the default input of case selects that load registers of its fill, drain and statistics parts, their skid buffers and ``req_q_valid``. On the earlier RTL, whose gather banks could be read past their end, the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner. The routed Gram array of the current RTL at 64 lanes passes with ``EQ_GOLDEN_X=dont_care`` in 243 s and with the full claim in 329 s (1,155 output bits, 2,880 pins of its 20 macros), and its reference holds the findings ``x MemRead``, ``x Const`` and ``x Index``, which have not been traced. The routed transform pass of the current RTL, with its IDFT and no black boxes beyond its 283 RAM macros, passes in the same way in 241 s with its synthesis (452 output bits, 21,678 macro pins), and with the full claim in 205 s. Its reference holds the findings ``x Index`` and ``x Const``, which have not been traced either. Each of these runs names the unit in ``EQ_UNIT`` with ``EQ_RESET="rst_n: 0"``.
+With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL passes in 27 s with its synthesis (668 output bits, 4,576 pins of its 56 macros) and in 25 s with the full claim, the routed scheduler of the current RTL in 41 s with its synthesis (3,613 output bits, 29,708 pins of its 210 macros) and in 50 s with the full claim, the routed ingress of the current RTL with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 110 s with its synthesis (and in 98 s with the full claim), and the routed Cholesky core of the current RTL in 3.4 minutes with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``) and in 3.3 minutes with the full claim. The Cholesky core's reference holds the findings ``x Const`` and ``x Index``, which were not followed further. The ingress's reference holds unknown constants at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, and a finding ``x Index`` that was not followed further. The packer's reference holds unknown constants (finding ``x Const``) as the default input of case selects that load registers of its fill, drain and statistics parts, their skid buffers and ``req_q_valid``. On the earlier RTL, whose gather banks could be read past their end, the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner. The scheduler's reference on the current RTL (``make equiv-ref EQ_UNIT=kt_bp_sched_flat``) holds no x, z or undriven finding, and its ``out/ref.v`` has no unknown constant and no shift-read that can pass the end of its word. The routed Gram array of the current RTL at 64 lanes passes with ``EQ_GOLDEN_X=dont_care`` in 243 s and with the full claim in 329 s (1,155 output bits, 2,880 pins of its 20 macros). Its reference (``make equiv-ref EQ_UNIT=kt_gram_flat``, which takes ``Lanes=64``) holds ``x Const`` as the default input of the two-way selects of ``kind`` (``kt_gram.sv`` line 121) and ``u_rows.position`` (``kt_gram_rows.sv`` lines 159 to 169), whose enables are set only with one of the two selects or with a reset or start that overrides them, ``x MemRead`` in the read of the six-entry row queue (``u_rows.u_queue``) at read pointers 6 and 7, and ``x Index`` in the reads of ``y_store`` past its 12 symbols in each of the 64 lanes (``kt_gram_array.sv`` line 147), where the bound tests of ``kt_fifo.sv`` line 69 and ``kt_gram_array.sv`` line 146 give zero, so none of its unknown values is ever loaded. The routed transform pass of the current RTL, with its IDFT and no black boxes beyond its 283 RAM macros, passes in the same way in 241 s with its synthesis (452 output bits, 21,678 macro pins), and with the full claim in 205 s. Its reference holds the findings ``x Index`` and ``x Const``, which have not been traced either. Each of these runs names the unit in ``EQ_UNIT`` with ``EQ_RESET="rst_n: 0"``.
+
+No routed netlist of the small-matrix engine has been checked, but its reference (``make equiv-ref EQ_UNIT=kt_sme_flat``, 0.5 s and 114 MB) holds ``x Const`` only as the default input of the selects of 11 control registers that the case on the state writes in some of its arms alone (``pass_row`` and ``wait_count`` at ``kt_sme_step_load.sv`` line 394, ``term``, ``pass_row``, ``pass_wait``, ``comp_layers``, ``comp_terms`` and ``group`` at ``kt_sme_step_seq.sv`` line 134, and ``feed``, ``stored`` and ``norm_issued`` at ``kt_sme_step_init.sv`` line 569), whose enables are set only in those arms, and its ``x Index`` has no unknown value behind it, because it comes from the reads of ``param_x_shift``, ``param_mu``, ``param_scale`` and ``param_shift`` (``kt_sme.sv`` lines 426 and 512 to 514), which the reference builds as shifts over the rows that each index can reach, and none of these shifts can pass the end of its word.
+
+For these four units every unknown constant of ``out/ref.v`` was followed through its cells to the register or port it feeds and to the RTL line that makes it, and every shift-read of the file was checked against the width of its index. None of these unknown values is storage before its first write or a register without reset, and none is ever loaded into a register or seen at an output.
 
 Netlist of the top
 ~~~~~~~~~~~~~~~~~~

@@ -42,7 +42,8 @@ Layout:
 Equivalence:
 
 - Every routed netlist of this RTL (``doc/design.rst``, section "Equivalence of the routed units") is proved equal to its RTL wherever the RTL is defined (``EQ_GOLDEN_X=dont_care``). Every one also passes the full claim, in which the netlist must agree whatever value an unknown of the reference holds.
-- The references still hold unknown values that have not been traced to their source: ``x MemRead``, ``x Const`` and ``x Index`` in the Gram array, ``x Index`` and ``x Const`` in the transform pass, ``x Const`` and ``x Index`` in the Cholesky core, ``x Index`` in the ingress beside its ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, and ``x Const`` in the precoder. The packer's and both DMA managers' are the defaults of two-way selects that are never loaded.
+- The references still hold unknown values that have not been traced to their source: ``x Index`` and ``x Const`` in the transform pass, ``x Const`` and ``x Index`` in the Cholesky core, ``x Index`` in the ingress beside its ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, and ``x Const`` in the precoder. The packer's and both DMA managers' are the defaults of two-way selects that are never loaded.
+- The traced unknown values of the Gram array, the whole demapper and the small-matrix engine are not storage before its first write or registers without reset, which is what release 1.0 allows. They are defaults of selects that are never loaded and the arms of reads past the end of the Gram array's ``y_store`` and of the flop FIFOs (the demapper's output FIFO and the Gram array's row queue), which the RTL's own bound tests mask. The engine's ``x Index`` has no unknown value behind it. The scheduler's reference holds none (``doc/design.rst``, section "Equivalence of the routed units").
 - No routed netlist of the small-matrix engine has been checked, on any RTL. The IDFT's four stages, output unit and frame buffers, each synthesized alone on this RTL, are proved equal to their RTL with the full claim (``make equiv EQ_UNIT=kt_idft_stage EQ_F=syn/kt_idft_flat.f EQ_PARAMS=STAGE=n``, and ``EQ_UNIT=kt_idft_out`` and ``EQ_UNIT=kt_idft_banks`` alike), and the IDFT inside the routed transform pass is proved with that unit.
 - The scheduler's feed phase and transform-pass hold are now written under one enable, which removes two unknown constants of its reference. The feed change is proved equal to the earlier RTL by an induction check of Yosys behind a flat wrapper, but the hold change has no completed proof against the earlier RTL, because the check on the whole scheduler ran out of its 30-minute budget. It rests on reasoning and on ``make test-sched`` and ``make test-sched_sme`` printing exactly what they print on the earlier RTL.
 
