@@ -108,18 +108,22 @@ synth:
 	@sed -n 's/^Note: \[FLOW-040\] /estimate         /p' $(BUILD_DIR)/synth/$(TOP).log >> $(BUILD_DIR)/synth/summary.txt
 	@cat $(BUILD_DIR)/synth/summary.txt
 
-# PATHS FROM REGISTERS AND MACROS
+# PATHS FROM REGISTERS AND MACROS, AND PER UNIT
 # A unit synthesized alone takes its inputs as chip ports, so its worst slack
 # is often that of a port. This times the netlist of the last synth run from
-# its registers and from its RAM macros only.
+# its registers and from its RAM macros only, and then gives the path to the
+# worst endpoint of each instance of the top (paths.txt). PATH_UNITS names
+# the groups that must have a timed endpoint.
+PATH_UNITS ?=
+
 synth-paths:
 	@test -f $(BUILD_DIR)/synth/$(TOP).v || { echo "no netlist of $(TOP) in $(BUILD_DIR)/synth"; exit 1; }
-	@rm -f $(BUILD_DIR)/synth/paths.run.json
+	@rm -f $(BUILD_DIR)/synth/paths.run.json $(BUILD_DIR)/synth/paths.txt
 	@gatesyn --run-record $(BUILD_DIR)/synth/paths.run.json $(TOOLS_DIR)/synth_paths.tcl \
 	  $(TOP) $(BUILD_DIR)/synth/$(TOP).v $(SDC) $(SYNTH_LIBS) > $(BUILD_DIR)/synth/paths.rpt 2>&1; \
 	  $(RECORD_CHECK) $(BUILD_DIR)/synth/paths.run.json $$?
 	@grep -q '^Endpoint' $(BUILD_DIR)/synth/paths.rpt || { echo "no timed path in $(BUILD_DIR)/synth/paths.rpt"; exit 1; }
-	@grep -E '^(Endpoint|Startpoint)' $(BUILD_DIR)/synth/paths.rpt
+	@python3 $(TOOLS_DIR)/synth_paths.py $(BUILD_DIR)/synth/paths.rpt $(BUILD_DIR)/synth/paths.txt $(PATH_UNITS)
 
 # LAYOUT
 # The flow's own make is started with an empty MAKEFLAGS, so that the
