@@ -1158,7 +1158,7 @@ With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care
 Netlist of the top
 ~~~~~~~~~~~~~~~~~~
 
-``make netlist`` synthesizes the default build with the Gram array at 64 lanes, the smallest that it accepts, with every module kept with its own ports: 4,833,789 cells, 810,948 registers and 1.03 mm^2, in 16.8 minutes and 5.2 GB. ``make netlist-xstart`` starts that netlist from unknown state, and every control output is known through reset and the 80 cycles checked (49 s, 7.4 GB). ``make netlist-test`` runs ``top_smoke`` on it, bit-exact at the ports in 1,169 cycles as on the RTL (149 s, 8.4 GB, about 12 cycles per second). Most of the memory of the flat build goes into the Gram array's operand banks, which synthesis builds as memories. Built as plain registers, the Gram array alone took 1.8 GB where it had run out of 2.5 GB, but a flat top in that form has not been built.
+``make netlist`` synthesizes the default build with the Gram array at 64 lanes, the smallest that it accepts, with every module kept with its own ports. On this RTL it gives 4,624,438 cells, 838,116 registers and 1.04 mm^2, in 2.7 minutes and 4.6 GB with ``JOBS=2``. Its estimate misses 3,125 ps by 91 ps, and no path across a module border is timed in that build. ``make netlist-xstart`` starts that netlist from unknown state, and every control output is known through reset and the 80 cycles checked (34 s, 6.5 GB). ``make netlist-test`` runs ``top_smoke`` at seed 1 on it and passes at cycle 1,169, with every byte that the model claims in memory correct and no stray byte (81 s, 7.1 GB). On the earlier RTL the same build took 16.8 minutes and 5.2 GB for 4,833,789 cells, and both runs passed as well. Most of the memory of the flat build goes into the Gram array's operand banks, which synthesis builds as memories. Built as plain registers, the Gram array alone took 1.8 GB where it had run out of 2.5 GB, but a flat top in that form has not been built.
 
 Testbench notes
 ---------------

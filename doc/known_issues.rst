@@ -53,12 +53,12 @@ Synthesis:
 - The packer synthesized alone misses the clock on its netlist by 138 ps (``make synth TOP=kt_pack_flat RTL_F=syn/kt_pack_flat.f``). Its estimate and its layout meet it.
 - Several unit runs predate even the earlier RTL of the unit layouts. The small-matrix engine row of the unit table was taken on the equalization engine alone, the step engine row behind a wrapper that the shared array has since removed, and the transform pass run on the 21-bit IDFT. The whole IDFT has not been synthesized with 23-bit values.
 - The precoder taps, which decide on a link's beat in the cycle it is offered and pass the ready of the ingress and scheduler links, have not been synthesized or timed alone. Neither have the operand selection in front of the shared array of the small-matrix engine and the eight-term group sum of the norm.
-- The flat synthesis of the top with the Gram array at 64 lanes ran out of memory at 13.3 GB after 18 minutes, so ``make netlist`` keeps every module with its own ports. Nothing is optimised across module borders there, and its estimate (91 ps short of 3,125 ps, with no path across a border timed) is not that of a flat build.
+- The flat synthesis of the top with the Gram array at 64 lanes ran out of memory at 13.3 GB after 18 minutes on the earlier RTL, so ``make netlist`` keeps every module with its own ports. Nothing is optimised across module borders there, and its estimate on this RTL (91 ps short of 3,125 ps, with no path across a border timed) is not that of a flat build.
 
 Netlist simulation:
 
-- Only ``top_smoke`` at seed 1 has run on the netlist of ``make netlist`` (``make netlist-test``). The netlist build of the top testbench has no RE monitor and no bound checkers, so it checks the ports only, not the equalized symbols, the RE count per job or the error bound. The full-size netlist has not been simulated.
-- Synthesis made 2,914 register bits constant. Those that no reset sets are taken to power up at that constant, so ``make netlist-xstart`` does not see them start unknown. The RTL X-start check (``make test-top_xstart``) starts them unknown and passes.
+- Only ``top_smoke`` at seed 1 has run on the netlist of ``make netlist`` (``make netlist-test``, passed on this RTL). The netlist build of the top testbench has no RE monitor and no bound checkers, so it checks the ports only, not the equalized symbols, the RE count per job or the error bound. The full-size netlist has not been simulated.
+- The synthesis of ``make netlist`` made 3,183 register bits constant on this RTL. Those that no reset sets are taken to power up at that constant, so ``make netlist-xstart`` does not see them start unknown. The RTL X-start check (``make test-top_xstart``) starts them unknown and passes.
 
 Weaknesses
 ----------
