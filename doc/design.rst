@@ -958,9 +958,11 @@ Expected blocks come from ``dv/unit/precoder/precoder_model.py``, written from `
 Synthesis of the units
 ----------------------
 
-The figures of this section and of the two before it were taken on the RTL before the packer's gathers of floor(64 / U) RBs, the scheduler's 1,024-word window banks and the removal of every read past the end of an array. They have not been taken again on the current RTL, and ``doc/known_issues.rst`` lists what is open.
+The full-size run and its table below were taken on the RTL of this release, and so were the demapper's and the packer's unit runs. The other unit runs of this section and the figures of the two sections before it were taken on the RTL before the packer's gathers of floor(64 / U) RBs, the scheduler's 1,024-word window banks and the removal of every read past the end of an array. They have not been taken again on the current RTL, and ``doc/known_issues.rst`` lists what is open.
 
-``make synth`` on the full-size default build, with every unit including the IDFT, the transform pass, the precoder export and its taps, and the small-matrix engine with equalization and steps on one array, gives 4,848,727 cells (833,627 registers) and 1.05 mm^2 of cell and macro area. By the synthesis estimate, which counts wires, the clock tree and the buffers that layout adds, it meets 3,125 ps at the slow corner with 102 ps to spare. The run took 14.8 minutes and 17.6 GB of memory. Timed on the netlist itself with ideal clocks and unbuffered nets, four units miss the clock, and every other unit and the ports meet it:
+``make synth`` on the full-size default build (``rtl/kt_mud.f``, ``TOP=kt_mud``), with every unit including the IDFT, the transform pass, the precoder export and its taps, and the small-matrix engine with equalization and steps on one array, gives 4,858,514 cells (833,477 registers) and 1.08 mm^2 of cell and macro area on the RTL of this release. By the synthesis estimate, which counts wires, the clock tree and the buffers that layout adds, it meets 3,125 ps at the slow corner with 20 ps to spare. The latest path of the estimate is the final sum of a dot-product lane of the small-matrix engine (``u_sme.g_lane[0].u_dot.sum_q[40]``). The run took 9.2 minutes and 16.0 GB with ``JOBS=3``. On the earlier RTL the same run gave 4,848,727 cells, 1.05 mm^2 and 102 ps to spare, in 14.8 minutes and 17.6 GB.
+
+Timed on the netlist itself with ideal clocks and unbuffered nets, five units miss the clock, and every other unit and the ports meet it. ``make synth-paths`` times that netlist again and reports the path to the worst endpoint of every instance of the top (7.1 minutes and 4.1 GB). Endpoints are register data pins, RAM macro inputs and output ports, grouped by the instance that holds them, and the two generate blocks of the top are split into their instances. The arbiters and the transform mux hold only their grant registers, so their logic shows up in the paths of the units around them.
 
 .. list-table::
    :header-rows: 1
@@ -968,26 +970,65 @@ The figures of this section and of the two before it were taken on the RTL befor
    * - Unit
      - Netlist slack
      - Worst path and cause
-   * - ``g_idft``
-     - -12,270.1 ps
-     - From the transform's token register (``u_idft.token[67]``) into the shift select of the first stage's banks. One inverter of the smallest size drives 327 loads (1,713 fF) unbuffered, and its output takes 11 ns to switch. Synthesis reports seven such nets and leaves their buffers to layout.
+   * - ``g_idft.u_dfts_pass`` (transform pass and IDFT)
+     - -11,529.5 ps
+     - From the IDFT's token register (``u_idft.token[67]``) into the shift select of the first stage's banks (``bank_shift``). One inverter of the smallest size drives 327 loads (1,711 fF) unbuffered and takes 10.9 ns to switch. Synthesis reports six nets that drive many register pins, one of them 440 pins in the first stage, and leaves their buffers to layout. The routed transform pass meets setup with +387.5 ps at WC (section "Layout of the units").
    * - ``u_bp_sched``
-     - -2,220.0 ps
-     - Not in the ten worst paths of the report, which all lie in the IDFT. Synthesized alone, the scheduler misses by 2,180.3 ps because one window write address drives the address pins of all 150 window macros unbuffered.
-   * - ``g_precoder``
-     - -387.0 ps
-     - Not in the ten worst paths of the report.
+     - -2,567.2 ps
+     - From a window write address of the input stage (``u_input.port_addr[6]``) into the write address pins of the window macros. One inverter of the smallest size drives 160 macro pins (871 fF) unbuffered and takes 5.6 ns. The routed scheduler meets setup with +1,129.2 ps at WC.
+   * - ``g_precoder.u_chan_tap``
+     - -451.1 ps
+     - From the read pointer of the tap's RAM FIFO (``u_fifo.g_ram.rd_ptr[0]``) into the pointer's next value (``rd_ptr[2]``). One inverter of the smallest size drives 70 loads (372 fF) unbuffered and takes 2.4 ns, and the increment follows. The taps sit in no laid-out unit, so no routed figure covers this path (``doc/known_issues.rst``).
    * - ``u_sme``
-     - -89.3 ps
-     - Not in the ten worst paths of the report. Synthesized alone, the engine misses by 149.4 ps in the first product of the gain (``doc/known_issues.rst``).
-   * - ``u_chol``, ``u_demap``, ``u_gram``, ``u_pack``
-     - +33.8, +67.6, +142.2 and +221.0 ps
-     -
-   * - DMA, ingress, registers, job queue, tile fetch, ports
-     - +700.1 ps or more
-     -
+     - -49.6 ps
+     - The final sum of a dot-product lane (``g_lane[1].u_dot``, ``quad_i3[3][0]`` to ``sum_i[40]``), a ripple chain of 40 adder cells among 81. The estimate accepts it. The layout of the small-matrix engine in section "Layout of the units", taken on the earlier RTL, met setup at both corners.
+   * - ``g_precoder.u_precoder``
+     - -19.6 ps
+     - A product of the MAC lanes (``u_mac.x_row[343]`` to ``u_mac.products[2061]``), a ripple chain of 22 adder cells among 47. The routed precoder meets setup with +604.3 ps at WC.
+   * - ``u_demap``
+     - +33.8 ps
+     - Partial products of a lane (``g_lane[3]``, ``weight5`` to ``part6``).
+   * - ``u_chol``
+     - +40.0 ps
+     - A split product in the factorization of core 1 (``u_factor.r8`` to ``u_factor.part9``).
+   * - ``u_gram``
+     - +166.5 ps
+     - Into the diagonal of the scaling stage (``u_scale.finish_bank`` to ``u_scale.a_diag``), a ripple chain of 37 adder cells among 50.
+   * - ``u_pack``
+     - +188.4 ps
+     - The statistics product (``u_stat.operand_count_q`` to ``u_stat.product_q``).
+   * - ``u_tile_fetch``
+     - +724.3 ps
+     - The 40-bit sample address increment (``smp_addr``).
+   * - ``u_regs``
+     - +791.5 ps
+     - From the input ``apb_pstrb[0]`` into the error log (``log_mem``).
+   * - ``u_ingress``
+     - +1,044.9 ps
+     - Within the stream stage, from ``u_stream.sc.flags`` to ``u_stream.sc.y``.
+   * - ``g_precoder.u_inv_tap``
+     - +1,088.2 ps
+     - From the read pointer of the scheduler's feed FIFO into the fork state of the tap (``u_fork.second_taken``).
+   * - ``u_job_queue``
+     - +1,139.9 ps
+     - From a descriptor word into the descriptor check (``u_desc_check.s1_qmax``).
+   * - ``u_dma_wr``
+     - +1,159.2 ps
+     - From the input ``wr_wready`` into the W skid buffer.
+   * - ``u_dma_smp``
+     - +1,281.1 ps
+     - From the job queue's abort flags into an ID timer.
+   * - ``u_dma_chn``
+     - +1,305.7 ps
+     - From the job queue's fetch index into the split address.
+   * - ``g_idft.u_dfts_mux``, ``u_chn_arb``, ``g_idft.u_smp_arb``
+     - +2,063.5, +2,328.0 and +2,776.6 ps
+     - Into the grant registers, from the units that request.
+   * - Ports
+     - +879.6 ps
+     - From the input ``apb_pstrb[0]`` to ``apb_pslverr``.
 
-The misses are set by fan-out on unbuffered nets and by ripple chains that the estimate accepts, which layout buffers and resizes. The ten worst paths of the run were listed by ``make synth`` itself.
+The misses are set by fan-out on unbuffered nets and by ripple chains that the estimate accepts, which layout buffers and resizes. ``make synth`` lists the ten worst paths of the netlist, all in the IDFT behind the same inverter.
 
 Each unit below was also synthesized alone, with the command in its row. Such a run has its own synthesis estimate, and the netlist figure is the worst slack of the unit timed with ideal clocks and unbuffered nets.
 
@@ -1022,10 +1063,10 @@ Each unit below was also synthesized alone, with the command in its row. Such a 
      - +169.0 ps
      - +314 ps
      - The input port budget of the unit run. The partial products have 233 ps.
-   * - Demapper, ``make synth TOP=kt_demap_flat RTL_F=syn/kt_demap_flat.f``
-     - +150.3 ps
-     - +228 ps
-     - Partial products of a lane.
+   * - Demapper, ``make synth TOP=kt_demap_flat RTL_F=syn/kt_demap_flat.f``, on this RTL (+150.3 ps and +228 ps on the earlier RTL)
+     - +132.6 ps
+     - +60 ps
+     - Partial products of a lane (``weight5`` to ``part6``).
 
 The estimate, not the netlist figure, decides how synthesis builds a path. Wherever its estimate still meets the clock it builds the smallest adder, a ripple chain, so the netlist figures are set by chains that the estimate accepts, and they move by 100 ps or more from run to run. The synthesis trades spare time on every path for area down to its estimate margin, so a fix of one path moves the worst netlist path to another adder rather than leaving margin. We keep such chains short in every unit:
 
@@ -1039,7 +1080,7 @@ The Cholesky core takes 53,044 um^2 and 45,500 registers in its unit run. Its wo
 
 The small-matrix engine with equalization and steps on the shared array and banked step storage synthesizes to 1,043,484 cells, 194,994 registers, 55 macros of 32 x 46 and 154,113 um^2 (``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``). The estimate meets 3,125 ps with 19 ps to spare. The netlist misses it in the first product and shift of the gain (``u_gain.raw_term1``), which has 115.1 ps of netlist slack when the gain is synthesized alone. The step sequencer's group plan (+76.8 ps) and the initializer's squares (+50.0 ps) meet the clock in the same run. The plan is made from the group's start rather than from lane to lane, and the squares take the rows as stored, from registers.
 
-Synthesized alone behind its flat-port wrapper (``make synth TOP=kt_pack_flat RTL_F=syn/kt_pack_flat.f``), the packer takes 54,376 cells and 34,847 um^2. Its two ``kt_pack_lines`` queues hold 525-bit lines, which ``kt_fifo`` places in two-port RAMs, and the run was taken with a precoder queue of eight lines. The synthesis estimate meets 3,125 ps with 212 ps to spare. The netlist's worst path runs from the context port, which the wrapper gives an input delay of 625 ps, through the three-operand sum of a layer's LLR base in ``kt_pack_pass``. Paths from the first-beat flag of ``kt_pack_pass`` through its emit decision into the output stage of the line queue miss by up to 114 ps on unbuffered nets of high fanout.
+Synthesized alone behind its flat-port wrapper (``make synth TOP=kt_pack_flat RTL_F=syn/kt_pack_flat.f``), the packer takes 55,455 cells (13,212 registers) and 69,306 um^2 of cell and macro area on this RTL. Its two ``kt_pack_lines`` queues hold 525-bit lines, which ``kt_fifo`` places in two-port RAMs. The synthesis estimate meets 3,125 ps with 47 ps to spare. The netlist's worst path runs from the context port, which the wrapper gives an input delay of 625 ps, through the context select and the three-operand sum of a layer's LLR base in ``kt_pack_pass`` (-336.4 ps). The worst path from a register (``make synth-paths TOP=kt_pack_flat``) runs from the stage-1 tag of ``kt_pack_pass`` (``p1_tag``) through the same select and sum (-211.4 ps). On the earlier RTL, with a precoder queue of eight lines, the run gave 54,376 cells, 34,847 um^2 and an estimate with 212 ps to spare, and paths from the first-beat flag of ``kt_pack_pass`` through its emit decision into the output stage of the line queue missed by up to 114 ps on unbuffered nets of high fanout.
 
 The transform pass synthesized alone with its IDFT (``make synth TOP=kt_dfts_pass RTL_F=rtl/idft/kt_dfts_unit.f``, on the 21-bit IDFT) meets 3,125 ps on its netlist before placement with 14.8 ps to spare (in the IDFT's output normalization) and by the synthesis estimate with 69 ps, with 275,657 cells. Its scratch reader keeps the filled flag of its read slot in a register of its own, found for both next slots and chosen by the slot advance, because the flag lookup ahead of the read enable had missed the clock by 286.9 ps.
 
