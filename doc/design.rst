@@ -981,7 +981,7 @@ Timed on the netlist itself with ideal clocks and unbuffered nets, five units mi
      - From the read pointer of the tap's RAM FIFO (``u_fifo.g_ram.rd_ptr[0]``) into the pointer's next value (``rd_ptr[2]``). One inverter of the smallest size drives 70 loads (372 fF) unbuffered and takes 2.4 ns, and the increment follows. The taps sit in no laid-out unit, so no routed figure covers this path (``doc/known_issues.rst``).
    * - ``u_sme``
      - -49.6 ps
-     - The final sum of a dot-product lane (``g_lane[1].u_dot``, ``quad_i3[3][0]`` to ``sum_i[40]``), a ripple chain of 40 adder cells among 81. The estimate accepts it. The layout of the small-matrix engine in section "Layout of the units", taken on the earlier RTL, met setup at both corners.
+     - The final sum of a dot-product lane (``g_lane[1].u_dot``, ``quad_i3[3][0]`` to ``sum_i[40]``), a ripple chain of 40 adder cells among 81. The estimate accepts it. The routed small-matrix engine meets setup with +414.3 ps at WC.
    * - ``g_precoder.u_precoder``
      - -19.6 ps
      - A product of the MAC lanes (``u_mac.x_row[343]`` to ``u_mac.products[2061]``), a ripple chain of 22 adder cells among 47. The routed precoder meets setup with +604.3 ps at WC.

@@ -48,7 +48,7 @@ Equivalence:
 
 Synthesis:
 
-- Five units of the full-size ``make synth`` miss the clock on the unbuffered netlist: the transform pass with the IDFT (-11,529.5 ps), the scheduler (-2,567.2 ps), the precoder's channel tap (-451.1 ps), the small-matrix engine (-49.6 ps) and the precoder (-19.6 ps), each with its worst path from ``make synth-paths``. The first two are set by one inverter that drives 327 and 160 loads unbuffered, the engine and the precoder by ripple chains that the estimate accepts. The routed transform pass, scheduler and precoder meet setup on this RTL. The small-matrix engine has been laid out on the earlier RTL only, where it met setup at both corners.
+- Five units of the full-size ``make synth`` miss the clock on the unbuffered netlist: the transform pass with the IDFT (-11,529.5 ps), the scheduler (-2,567.2 ps), the precoder's channel tap (-451.1 ps), the small-matrix engine (-49.6 ps) and the precoder (-19.6 ps), each with its worst path from ``make synth-paths``. The first two are set by one inverter that drives 327 and 160 loads unbuffered, the engine and the precoder by ripple chains that the estimate accepts. The routed transform pass, scheduler, small-matrix engine and precoder meet setup on this RTL.
 - The precoder's channel tap misses by 451.1 ps in the full-size netlist, from the read pointer of its RAM FIFO behind one inverter with 70 loads. The taps sit in no laid-out unit, so the path has not been timed with buffers.
 - The small-matrix engine synthesized alone misses the clock on its netlist by 149.4 ps (TNS -1,356.7 ps) on 34 endpoints, all in the first product and shift of the gain (``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``). Its estimate meets the clock and its layout meets setup.
 - The packer synthesized alone misses the clock on its netlist by 336.4 ps from its context port and by 211.4 ps from a register, in the context select and the sum of the LLR base (``make synth TOP=kt_pack_flat RTL_F=syn/kt_pack_flat.f`` and ``make synth-paths TOP=kt_pack_flat`` on this RTL). Its estimate (+47 ps) and its layout meet it. In the full-size run the packer meets the clock on its netlist with +188.4 ps.
