@@ -140,6 +140,19 @@ pnr-%:
 	@python3 $(TOOLS_DIR)/pnr_summary.py $(BUILD_DIR)/pnr/$* $* > $(BUILD_DIR)/pnr/$*/summary.txt; \
 	  status=$$?; cat $(BUILD_DIR)/pnr/$*/summary.txt; exit $$status
 
+# HOLD BUFFERS
+# The router names the delay buffers of its hold repair hold<n>. hold_trace.py
+# follows each chain of them in a routed netlist back to the registers, macros
+# or ports that start its path and forward to those that end it, and counts
+# the buffers per pair of start and end groups.
+HOLD_UNIT    ?= $(firstword $(PNR_UNITS))
+HOLD_NETLIST ?= $(BUILD_DIR)/pnr/$(HOLD_UNIT)/results/asap7/$(HOLD_UNIT)/base/6_final.v
+
+.PHONY: hold-trace
+hold-trace:
+	@test -f $(HOLD_NETLIST) || { echo "no routed netlist $(HOLD_NETLIST)"; exit 1; }
+	@python3 $(TOOLS_DIR)/hold_trace.py $(HOLD_NETLIST) $(SYNTH_LIBS)
+
 # SIMULATION
 # fourstate_run compiles and runs a testbench at once, with the arguments of tb_run in the Makefile.
 # Plusargs may follow the call. The C++ sources of the DPI model are compiled into a library in
