@@ -1141,6 +1141,34 @@ On the earlier RTL the packer missed hold at the slow corner by 4.6 ps (TNS -6.6
 
 We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners. The small-matrix engine, the scheduler and the transform pass count their budgets from the arrival at their earliest register clock pin in each corner instead (``PORT_BUDGET_PER_CORNER=1`` in their files under ``syn/``), because their trees are about 225 to 235 ps slower at WC than at BC and every input would meet its register that much later than its budget assumes.
 
+The two DMA managers, the registers with the job queue and the ingress were laid out again on the current RTL to count their hold buffers (``make pnr PNR_UNITS=<unit> JOBS=3``), and every figure of their rows came out as before. Their port budgets move by the earliest clock arrival over both corners. The table gives the buffers that the repair logs report after the clock tree and after global routing, and the largest groups that ``make hold-trace HOLD_UNIT=<unit>`` finds on the routed netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Hold buffers (after the tree, after global routing)
+     - Share of the cells
+     - Largest groups, from start to end
+   * - ``kt_dma_rd_flat``
+     - 1,290 (1,081, 209)
+     - 6.6%
+     - 1,156 from ``rdata`` into ``beat_data``, 66 from the request ports into the split registers
+   * - ``kt_dma_wr_flat``
+     - 120 (0, 120)
+     - 0.8%
+     - 119 from ``w_data`` and ``w_strb`` into the write data skid buffer
+   * - ``kt_ctl_flat``
+     - 553 (277, 276)
+     - 1.9%
+     - 418 from ``desc_rsp_data`` into ``desc_words_q``, 123 from the error ports into ``err_q``
+   * - ``kt_ingress_flat``
+     - 18,519 (12,303, 6,216)
+     - 6.4%
+     - 11,311 from ``smp_rsp_data`` into ``smp0_data``, 5,414 from ``chn_rsp_data`` into ``chan0_data``
+
+The read manager and the ingress hold more than 5% of their cells in hold buffers, and 90% of them sit between a wide read data port and the register that takes it without logic. The earliest clock arrival over both corners is that of BC (103.9 ps in the read manager, 332.9 ps in the ingress). At WC the tree reaches the registers between 193 and 201 ps and between 578 and 606 ps, so these inputs meet their registers about 90 and 245 ps later than their budgets assume, and the worst hold slack before the repair was -12.6 and -211.1 ps. Budgets per corner, as in the scheduler, would remove that gap, and they have not been tried on these two units.
+
 Equivalence of the routed units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1148,12 +1176,12 @@ The equivalence check (its target is in ``tools/README.rst``) is run with ``EQ_N
 
 - ``EQ_UNIT=kt_demap_flat``, the whole demapper, with ``EQ_RESET="rst_n: 0"``. The routed unit of the current RTL passes in 91 s with its synthesis, and in 94 s with the full claim. Its reference holds the finding ``x MemRead``, the contents of a RAM before its first write.
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset. The routed lane of the current RTL passes in 43 s with its synthesis on its 64 output bits, and in 37 s with the full claim. Its reference holds no unknown value.
-- ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles. The routed unit of the current RTL passes in 13 s with its synthesis on its 2,741 output bits, and in 10 s with the full claim. Its reference holds no unknown constant, because the producer index is written under one enable with a two-way data select.
-- ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, on its 720 output bits. The routed write manager of the current RTL passes in 7 s with its synthesis, and in 6 s with the full claim. Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the skid buffer, at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
-- ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The routed read manager of the current RTL passes in 8 s with its synthesis, and in 7 s with the full claim. Its reference holds unknown constants of the same form in the request split registers (``split_valid``, ``split_addr``, ``split_beats`` and ``split_route``) and in the error code and detail of each of the 16 IDs.
+- ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles. The routed unit of the current RTL, laid out again with the same figures, passes in 10 s with its synthesis on its 2,741 output bits, and an earlier layout with the same figures passed the full claim in 10 s. Its reference holds no x, z or undriven finding, because the producer index is written under one enable with a two-way data select.
+- ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, on its 720 output bits. The routed write manager of the current RTL, laid out again with the same figures, passes in 4 s with its synthesis, and an earlier layout with the same figures passed the full claim in 6 s. Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the write data skid buffer (``u_w_skid``), at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
+- ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The routed read manager of the current RTL, laid out again with the same figures, passes in about 5 s with its synthesis, and an earlier layout with the same figures passed the full claim in 7 s. Its reference holds unknown constants of the same form, never loaded, in the request split registers (``split_valid``, ``split_addr``, ``split_beats`` and bits 5:0 of ``split_route``) and in ``id_code`` and ``id_detail`` of each of the 16 IDs.
 - ``EQ_UNIT=kt_precoder_flat``, with the same reset, on its 540 output bits and the 5,892 pins of its 166 RAM macros. The routed precoder of the current RTL passes in 121 s with its synthesis and ``EQ_GOLDEN_X=dont_care``, and in 110 s with the full claim. Its reference holds the finding ``x Const``, whose cells were not located further. On the earlier RTL the reference read an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM, and the routed precoder passed with the full claim in 208 s.
 
-With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL passes in 27 s with its synthesis (668 output bits, 4,576 pins of its 56 macros) and in 25 s with the full claim, the routed scheduler of the current RTL in 41 s with its synthesis (3,613 output bits, 29,708 pins of its 210 macros) and in 50 s with the full claim, whose reference holds no x, z or undriven finding, the routed ingress of the current RTL with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 110 s with its synthesis (and in 98 s with the full claim), and the routed Cholesky core of the current RTL in 3.4 minutes with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``) and in 3.3 minutes with the full claim. The Cholesky core's reference holds the findings ``x Const`` and ``x Index``, which were not followed further. The ingress's reference holds unknown constants at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, and a finding ``x Index`` that was not followed further. The packer's reference holds unknown constants (finding ``x Const``) as the default input of case selects that load registers of its fill, drain and statistics parts, their skid buffers and ``req_q_valid``. On the earlier RTL, whose gather banks could be read past their end, the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner. The routed Gram array of the current RTL at 64 lanes passes with ``EQ_GOLDEN_X=dont_care`` in 243 s and with the full claim in 329 s (1,155 output bits, 2,880 pins of its 20 macros), and its reference holds the findings ``x MemRead``, ``x Const`` and ``x Index``, which have not been traced. The routed transform pass of the current RTL, with its IDFT and no black boxes beyond its 283 RAM macros, passes in the same way in 241 s with its synthesis (452 output bits, 21,678 macro pins), and with the full claim in 205 s. Its reference holds the findings ``x Index`` and ``x Const``, which have not been traced either. Each of these runs names the unit in ``EQ_UNIT`` with ``EQ_RESET="rst_n: 0"``.
+With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL passes in 27 s with its synthesis (668 output bits, 4,576 pins of its 56 macros) and in 25 s with the full claim, the routed scheduler of the current RTL in 41 s with its synthesis (3,613 output bits, 29,708 pins of its 210 macros) and in 50 s with the full claim, whose reference holds no x, z or undriven finding, the routed ingress of the current RTL, laid out again with the same figures, with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 90 s with its synthesis (an earlier layout with the same figures passed the full claim in 98 s), and the routed Cholesky core of the current RTL in 3.4 minutes with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``) and in 3.3 minutes with the full claim. The Cholesky core's reference holds the findings ``x Const`` and ``x Index``, which were not followed further. The ingress's unknown constants (``x Const``) are the defaults of two-way selects that are never loaded, in ``chan_head``, ``err.valid``, the 36 entries of ``stats`` and ``block``, ``running`` and ``step`` of the stream. Its finding ``x Index`` lies at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, where the reference reads the three-slot arrays unpadded and gets x at slot 3, while the RTL reads their zero-padded copies there. The slot number comes from a search of slots 0 to 2 and can never be 3. The packer's reference holds unknown constants (finding ``x Const``) as the default input of case selects that load registers of its fill, drain and statistics parts, their skid buffers and ``req_q_valid``. On the earlier RTL, whose gather banks could be read past their end, the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner. The routed Gram array of the current RTL at 64 lanes passes with ``EQ_GOLDEN_X=dont_care`` in 243 s and with the full claim in 329 s (1,155 output bits, 2,880 pins of its 20 macros), and its reference holds the findings ``x MemRead``, ``x Const`` and ``x Index``, which have not been traced. The routed transform pass of the current RTL, with its IDFT and no black boxes beyond its 283 RAM macros, passes in the same way in 241 s with its synthesis (452 output bits, 21,678 macro pins), and with the full claim in 205 s. Its reference holds the findings ``x Index`` and ``x Const``, which have not been traced either. Each of these runs names the unit in ``EQ_UNIT`` with ``EQ_RESET="rst_n: 0"``.
 
 Netlist of the top
 ~~~~~~~~~~~~~~~~~~
