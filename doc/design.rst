@@ -1050,7 +1050,7 @@ Layout of the units
 
 Each unit is synthesized alone and laid out by the stock flow with ``syn/config.mk`` and ``syn/constraints.sdc`` at 3,125 ps, and timed after routing on the extracted wires at the slow (WC) and fast (BC) ASAP7 corners. Every unit is run by ``make pnr PNR_UNITS=<unit>``, with the Gram array at 64 lanes and the Cholesky core with three contexts (``PNR_PARAMS_<unit>`` in the Makefile). The cell count leaves out taps and fill. A routed unit has every signal net with a wire, and the router's rule and antenna counts are zero.
 
-Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` on a machine shared with other runs, where the Gram array took 22.9 minutes and 9.3 GB, the ingress 10.5 minutes and 4.4 GB, the scheduler 8.9 minutes and 3.5 GB, the transform pass 7.9 minutes and 6.0 GB, the Cholesky core 7.3 minutes and 5.2 GB, the packer 5.6 minutes and 2.1 GB, the precoder 4.8 minutes and 3.2 GB, and each of the other four under 1.5 minutes. The other two rows, the small-matrix engine and the IDFT, come from the RTL before the changes named at the head of "Synthesis of the units". On that RTL the IDFT took 22.1 minutes and 5.8 GB. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
+Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` on a machine shared with other runs, where the Gram array took 22.9 minutes and 9.3 GB, the ingress 10.5 minutes and 4.4 GB, the scheduler 8.9 minutes and 3.5 GB, the transform pass 7.9 minutes and 6.0 GB, the Cholesky core 7.3 minutes and 5.2 GB, the packer 3.0 minutes and 2.0 GB, the precoder 4.8 minutes and 3.2 GB, and each of the other four under 1.5 minutes. The other two rows, the small-matrix engine and the IDFT, come from the RTL before the changes named at the head of "Synthesis of the units". On that RTL the IDFT took 22.1 minutes and 5.8 GB. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
 
 .. list-table::
    :header-rows: 1
@@ -1081,10 +1081,10 @@ Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` 
      - +309.4 / +1,119.6 ps, TNS 0 / 0
      - +38.1 / -4.2 ps, TNS 0 / -11.7 ps
    * - ``kt_pack_flat``, current RTL
-     - 81,826 (56)
-     - 88,004 nets, 0 open, 0 rule errors
-     - +105.8 / +1,383.6 ps, TNS 0 / 0
-     - +14.8 / +25.7 ps, TNS 0 / 0
+     - 68,252 (56)
+     - 74,399 nets, 0 open, 0 rule errors
+     - +303.1 / +1,424.0 ps, TNS 0 / 0
+     - +36.1 / +18.7 ps, TNS 0 / 0
    * - ``kt_dma_wr_flat``, current RTL
      - 14,636 (0)
      - 15,329 nets, 0 open, 0 rule errors
@@ -1137,7 +1137,43 @@ The transform pass holds 260 RAM macros of 128 x 64 and 23 register files of 32 
 
 The small-matrix engine is laid out on a die of 600 x 600 um (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``). Its worst hold path at BC runs from the input port ``mat_data[132]`` into the write data of a Y RAM macro, and the others from X RAM entries into their read registers and from a FIFO write pointer into its macro. The hold repair after global routing ended at +14.2 ps on the wires of global routing. The clock tree is built with ``-max_skew 40`` (``syn/kt_sme_flat.mk``) and reaches its 195,099 sinks between 608 and 644 ps at WC and between 373 and 418 ps at BC on the placement, against 507 to 963 ps at WC for the tree built without a limit. The run took 82 minutes with ``JOBS=4`` and 15.8 GB at its peak, in detailed routing.
 
-On the earlier RTL the packer missed hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a margin, from a line buffer macro's read data through one cell into a FIFO register whose clock arrives about 240 ps later (``make pnr PNR_UNITS=kt_pack_flat`` with the margin removed, 87,855 cells, setup +234.4 / +1,414.5 ps). On the current RTL a margin of 20 ps still left -1.0 ps (TNS -1.0 ps) at the slow corner, on one path from the lane input ``llr_lane[101]`` into the fill skid buffer, which had +20.1 ps on the wires of global routing (84,515 cells, setup +47.3 / +1,332.2 ps, hold +17.1 ps at BC). ``syn/kt_pack_flat.mk`` therefore sets a hold margin of 40 ps for the repair. With that margin and one port budget over both corners the packer met hold with +38.9 / +28.5 ps but setup at WC with only +7.4 ps (92,758 cells), and the hold repair after clock tree synthesis stopped at its buffer limit (about 16,190 buffers). The file now also counts the port budgets per corner, and the table gives that layout (``make pnr PNR_UNITS=kt_pack_flat JOBS=3``, 2.7 minutes and 2.1 GB), with +105.8 ps of setup slack at WC and 15,084 hold buffers (13,197 after the clock tree and 1,887 after global routing), 18% of its cells. Where they sit has not been traced. The other units are laid out without a margin.
+On the earlier RTL the packer missed hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a margin, from a line buffer macro's read data through one cell into a FIFO register whose clock arrives about 240 ps later (``make pnr PNR_UNITS=kt_pack_flat`` with the margin removed, 87,855 cells, setup +234.4 / +1,414.5 ps). On the current RTL a margin of 20 ps still left -1.0 ps (TNS -1.0 ps) at the slow corner, on one path from the lane input ``llr_lane[101]`` into the fill skid buffer, which had +20.1 ps on the wires of global routing (84,515 cells, setup +47.3 / +1,332.2 ps, hold +17.1 ps at BC). A hold margin of 40 ps was therefore set for the repair. With that margin and one port budget over both corners the packer met hold with +38.9 / +28.5 ps but setup at WC with only +7.4 ps (92,758 cells), and the hold repair after clock tree synthesis stopped at its buffer limit (about 16,190 buffers). With the port budgets counted per corner it met setup at WC with +105.8 ps and hold with +14.8 / +25.7 ps (81,826 cells), but held 15,084 hold buffers (13,197 after the clock tree and 1,887 after global routing), 18% of its cells. Its tree reached the clock pins between 224 and 543 ps at WC, the read clocks of the precoder line queue's macros first, and the budgets per corner counted from one of those pins, about 300 ps ahead of most registers. ``make hold-trace HOLD_UNIT=kt_pack_flat`` groups the buffers of that layout by the nearest start and end of each chain:
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Buffers
+     - Chains
+   * - Input ports (3,048 on ``stat_record``, 1,148 on ``ctx_table``, 382 on ``ctx_err``)
+     - Registers, mostly the statistics skid buffer and the record and address registers
+     - 5,430
+     - 794
+   * - ``prec_data``
+     - Write data of the precoder line queue's macros
+     - 2,723
+     - 447
+   * - Read data of the two line queues' macros
+     - Their output stage registers (``stage_data``)
+     - 1,633
+     - 862
+   * - Registers
+     - Registers of the same group, such as FIFO entries and address and total registers that keep their value
+     - 4,370
+     - 2,621
+   * - Registers
+     - Other registers
+     - 547
+     - 305
+   * - Registers
+     - Write data and address pins of the gather banks and the line queues' macros
+     - 381
+     - 291
+
+The first three groups came from the spread of the tree. The register paths came mostly from the 40 ps margin, which pads every path shorter than that, and those chains hold one or two buffers each.
+
+``syn/kt_pack_flat.mk`` now builds the tree with ``-max_skew 40``, as in the scheduler, and lowers the margin to 25 ps, still above the 21 ps that the lane inputs lost after routing. The tree then reaches its sinks between 395 and 417 ps at WC on the placement, and the budgets count from a register. The table gives that layout (``make pnr PNR_UNITS=kt_pack_flat JOBS=3``, 3.0 minutes and 2.0 GB). It holds 1,248 hold buffers (882 after the clock tree and 366 after global routing), 1.8% of its 68,252 cells. Of these, 894 sit on ``prec_data`` into the precoder line queue's macros and 330 between registers and the write data of macros, because the macros' Liberty asks 50 ps of hold on their data pins, against at most about 13 ps for a register. Its worst hold paths at WC run from ``stat_record`` into the statistics skid buffer and at BC from ``prec_data`` into a line queue macro. Setup at WC rose from +105.8 to +303.1 ps. Both settings were changed in one run, so their shares of the drop have not been separated. The other units are laid out without a margin.
 
 We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners. The small-matrix engine, the scheduler and the transform pass count their budgets from the arrival at their earliest register clock pin in each corner instead (``PORT_BUDGET_PER_CORNER=1`` in their files under ``syn/``), because their trees are about 225 to 235 ps slower at WC than at BC and every input would meet its register that much later than its budget assumes.
 
@@ -1172,7 +1208,7 @@ The read manager and the ingress hold more than 5% of their cells in hold buffer
 Equivalence of the routed units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The equivalence check (its target is in ``tools/README.rst``) is run with ``EQ_NETLIST`` set to the routed ``6_final.v``. Every row marked "current RTL" is the layout whose netlist was checked, and each of these netlists is proved equal to its RTL with ``EQ_GOLDEN_X=dont_care``, that is wherever the RTL is defined, with the verdict ``EQUIVALENT`` (exit 0). Each of them also passes the full claim (``EQ_GOLDEN_X=free``, the default), in which the netlist must agree whatever value an unknown of the reference holds. The Gram array was laid out again for its full claim with the same figures, and passes it in 5.5 minutes with its synthesis.
+The equivalence check (its target is in ``tools/README.rst``) is run with ``EQ_NETLIST`` set to the routed ``6_final.v``. Every row marked "current RTL" is the layout whose netlist was checked, and each of these netlists is proved equal to its RTL with ``EQ_GOLDEN_X=dont_care``, that is wherever the RTL is defined, with the verdict ``EQUIVALENT`` (exit 0). Each of them also passes the full claim (``EQ_GOLDEN_X=free``, the default), or did on an earlier layout with the same figures, except the packer's layout with a skew limit on its tree, on which the full claim was not run. In the full claim the netlist must agree whatever value an unknown of the reference holds. The Gram array was laid out again for its full claim with the same figures, and passes it in 5.5 minutes with its synthesis.
 
 - ``EQ_UNIT=kt_demap_flat``, the whole demapper, with ``EQ_RESET="rst_n: 0"``. The routed unit of the current RTL passes in 91 s with its synthesis, and in 94 s with the full claim. Its reference holds the finding ``x MemRead``, the contents of a RAM before its first write.
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset. The routed lane of the current RTL passes in 43 s with its synthesis on its 64 output bits, and in 37 s with the full claim. Its reference holds no unknown value.
@@ -1181,7 +1217,7 @@ The equivalence check (its target is in ``tools/README.rst``) is run with ``EQ_N
 - ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The routed read manager of the current RTL, laid out again with the same figures, passes in about 5 s with its synthesis, and an earlier layout with the same figures passed the full claim in 7 s. Its reference holds unknown constants of the same form, never loaded, in the request split registers (``split_valid``, ``split_addr``, ``split_beats`` and bits 5:0 of ``split_route``) and in ``id_code`` and ``id_detail`` of each of the 16 IDs.
 - ``EQ_UNIT=kt_precoder_flat``, with the same reset, on its 540 output bits and the 5,892 pins of its 166 RAM macros. The routed precoder of the current RTL passes in 121 s with its synthesis and ``EQ_GOLDEN_X=dont_care``, and in 110 s with the full claim. Its reference holds the finding ``x Const``, whose cells were not located further. On the earlier RTL the reference read an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM, and the routed precoder passed with the full claim in 208 s.
 
-With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL passes in 27 s with its synthesis (668 output bits, 4,576 pins of its 56 macros) and in 25 s with the full claim, the routed scheduler of the current RTL in 41 s with its synthesis (3,613 output bits, 29,708 pins of its 210 macros) and in 50 s with the full claim, whose reference holds no x, z or undriven finding, the routed ingress of the current RTL, laid out again with the same figures, with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 90 s with its synthesis (an earlier layout with the same figures passed the full claim in 98 s), and the routed Cholesky core of the current RTL in 3.4 minutes with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``) and in 3.3 minutes with the full claim. The Cholesky core's reference holds the findings ``x Const`` and ``x Index``, which were not followed further. The ingress's unknown constants (``x Const``) are the defaults of two-way selects that are never loaded, in ``chan_head``, ``err.valid``, the 36 entries of ``stats`` and ``block``, ``running`` and ``step`` of the stream. Its finding ``x Index`` lies at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, where the reference reads the three-slot arrays unpadded and gets x at slot 3, while the RTL reads their zero-padded copies there. The slot number comes from a search of slots 0 to 2 and can never be 3. The packer's reference holds unknown constants (finding ``x Const``) as the default input of case selects that load registers of its fill, drain and statistics parts, their skid buffers and ``req_q_valid``. On the earlier RTL, whose gather banks could be read past their end, the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner. The routed Gram array of the current RTL at 64 lanes passes with ``EQ_GOLDEN_X=dont_care`` in 243 s and with the full claim in 329 s (1,155 output bits, 2,880 pins of its 20 macros), and its reference holds the findings ``x MemRead``, ``x Const`` and ``x Index``, which have not been traced. The routed transform pass of the current RTL, with its IDFT and no black boxes beyond its 283 RAM macros, passes in the same way in 241 s with its synthesis (452 output bits, 21,678 macro pins), and with the full claim in 205 s. Its reference holds the findings ``x Index`` and ``x Const``, which have not been traced either. Each of these runs names the unit in ``EQ_UNIT`` with ``EQ_RESET="rst_n: 0"``.
+With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL, laid out with the skew limit, passes in 31 s with its synthesis (668 output bits, 4,576 pins of its 56 macros), where its layout without the limit had passed in 27 s and in 25 s with the full claim, the routed scheduler of the current RTL in 41 s with its synthesis (3,613 output bits, 29,708 pins of its 210 macros) and in 50 s with the full claim, whose reference holds no x, z or undriven finding, the routed ingress of the current RTL, laid out again with the same figures, with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 90 s with its synthesis (an earlier layout with the same figures passed the full claim in 98 s), and the routed Cholesky core of the current RTL in 3.4 minutes with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``) and in 3.3 minutes with the full claim. The Cholesky core's reference holds the findings ``x Const`` and ``x Index``, which were not followed further. The ingress's unknown constants (``x Const``) are the defaults of two-way selects that are never loaded, in ``chan_head``, ``err.valid``, the 36 entries of ``stats`` and ``block``, ``running`` and ``step`` of the stream. Its finding ``x Index`` lies at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, where the reference reads the three-slot arrays unpadded and gets x at slot 3, while the RTL reads their zero-padded copies there. The slot number comes from a search of slots 0 to 2 and can never be 3. The packer's 27 unknown constants (finding ``x Const``) are the defaults of two-way selects that are never loaded, in ``quad_q``, ``quad_base_q``, ``symbol_q``, ``symbol_base_q``, ``sc_q``, ``sc_word_q``, ``rb_q``, ``rb_base_q``, ``rb_left_q`` and ``group_last_q`` of the fill, ``layer_q``, ``layer_addr_q``, ``symbol_q``, ``word_q``, ``scratch_addr_q`` and ``sc_offset_q`` of the drain, ``sc_q``, ``entry_q``, ``totals_q``, ``addr_q``, ``scale_run_q`` and ``scale_layer_q`` of the statistics writer, ``skid_valid`` and ``out_data`` of the fill's and the statistics writer's skid buffers, and ``req_q_valid``. On the earlier RTL, whose gather banks could be read past their end, the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner. The routed Gram array of the current RTL at 64 lanes passes with ``EQ_GOLDEN_X=dont_care`` in 243 s and with the full claim in 329 s (1,155 output bits, 2,880 pins of its 20 macros), and its reference holds the findings ``x MemRead``, ``x Const`` and ``x Index``, which have not been traced. The routed transform pass of the current RTL, with its IDFT and no black boxes beyond its 283 RAM macros, passes in the same way in 241 s with its synthesis (452 output bits, 21,678 macro pins), and with the full claim in 205 s. Its reference holds the findings ``x Index`` and ``x Const``, which have not been traced either. Each of these runs names the unit in ``EQ_UNIT`` with ``EQ_RESET="rst_n: 0"``.
 
 Netlist of the top
 ~~~~~~~~~~~~~~~~~~

@@ -36,13 +36,13 @@ Layout:
 - The IDFT alone (``kt_idft_flat``) has not been laid out on this RTL. It is laid out inside the transform pass.
 - Several modules of the default build sit in no laid-out unit: the Cholesky engine around its core (``kt_chol``), the tile fetch and the two read arbiters, the transform mux and the precoder's two taps.
 - The precoder meets hold at BC by only 3.4 ps (``make pnr PNR_UNITS=kt_precoder_flat``).
-- The scheduler holds 2,121 hold buffers (1.4% of its cells), the transform pass 1,721 (0.5%) and the Gram array 21,367 (2.8%). The whole demapper holds 2,463 (2.1%). The packer holds 15,084 (18% of its 81,826 cells) with port budgets per corner, and where they sit has not been traced. The hold buffers of the other six routed units were not counted before their flow databases were deleted. The scheduler and the transform pass count their port budgets per corner, and without that their hold repairs inserted 21,880 and 19,342 buffers (12.8% and 5.1% of their cells), against 45,043 and 29,792 on the earlier RTL without a skew limit on the tree.
+- The scheduler holds 2,121 hold buffers (1.4% of its cells), the transform pass 1,721 (0.5%) and the Gram array 21,367 (2.8%). The whole demapper holds 2,463 (2.1%). The packer holds 1,248 (1.8% of its 68,252 cells) with a skew limit on its tree and a hold margin of 25 ps, against 15,084 (18%) without the limit and with a margin of 40 ps. The write manager holds 120 (0.8%) and the registers with the job queue 553 (1.9%). The read manager holds 1,290 (6.6%) and the ingress 18,519 (6.4%), 90% of them between a wide read data port and its first register, because their port budgets move by the earliest clock arrival over both corners, which is that of BC, and at WC those inputs meet their registers about 90 and 245 ps later than the budgets assume. Budgets per corner have not been tried on these two. These six counts come from the repair logs of ``make pnr PNR_UNITS=<unit> JOBS=3``. The hold buffers of the demapper lane, the Cholesky core and the precoder were not counted before their flow databases were deleted. The scheduler and the transform pass count their port budgets per corner, and without that their hold repairs inserted 21,880 and 19,342 buffers (12.8% and 5.1% of their cells), against 45,043 and 29,792 on the earlier RTL without a skew limit on the tree.
 - The port timing of the unit layouts assumes that every neighbouring unit sees the same clock insertion delay as the unit itself. The input hold and output setup checks are pessimistic, and the input setup check is optimistic by the spread of the insertion delay.
 
 Equivalence:
 
-- Every routed netlist of this RTL (``doc/design.rst``, section "Equivalence of the routed units") is proved equal to its RTL wherever the RTL is defined (``EQ_GOLDEN_X=dont_care``). Every one also passes the full claim, in which the netlist must agree whatever value an unknown of the reference holds.
-- The references still hold unknown values that have not been traced to their source: ``x MemRead``, ``x Const`` and ``x Index`` in the Gram array, ``x Index`` and ``x Const`` in the transform pass, ``x Const`` and ``x Index`` in the Cholesky core, ``x Index`` in the ingress beside its ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, and ``x Const`` in the precoder. The packer's and both DMA managers' are the defaults of two-way selects that are never loaded.
+- Every routed netlist of this RTL (``doc/design.rst``, section "Equivalence of the routed units") is proved equal to its RTL wherever the RTL is defined (``EQ_GOLDEN_X=dont_care``). Every one also passes the full claim, in which the netlist must agree whatever value an unknown of the reference holds, or did on an earlier layout with the same figures, except the packer's layout with a skew limit on its tree, on which the full claim was not run.
+- The references still hold unknown values that have not been traced to their source: ``x MemRead``, ``x Const`` and ``x Index`` in the Gram array, ``x Index`` and ``x Const`` in the transform pass, ``x Const`` and ``x Index`` in the Cholesky core, and ``x Const`` in the precoder. The unknown constants of the ingress, the packer and both DMA managers are the defaults of two-way selects that are never loaded, and the registers with the job queue have none. The ingress's ``x Index`` is its read of slot 3 of the three-slot arrays at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, which the reference takes unpadded, and whose slot number can never be 3.
 - No routed netlist of the small-matrix engine has been checked, on any RTL. The IDFT's four stages, output unit and frame buffers, each synthesized alone on this RTL, are proved equal to their RTL with the full claim (``make equiv EQ_UNIT=kt_idft_stage EQ_F=syn/kt_idft_flat.f EQ_PARAMS=STAGE=n``, and ``EQ_UNIT=kt_idft_out`` and ``EQ_UNIT=kt_idft_banks`` alike), and the IDFT inside the routed transform pass is proved with that unit.
 - The scheduler's feed phase and transform-pass hold are now written under one enable, which removes two unknown constants of its reference. The feed change is proved equal to the earlier RTL by an induction check of Yosys behind a flat wrapper, but the hold change has no completed proof against the earlier RTL, because the check on the whole scheduler ran out of its 30-minute budget. It rests on reasoning and on ``make test-sched`` and ``make test-sched_sme`` printing exactly what they print on the earlier RTL.
 
