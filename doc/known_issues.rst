@@ -42,7 +42,7 @@ Layout:
 Equivalence:
 
 - Every routed netlist of this RTL (``doc/design.rst``, section "Equivalence of the routed units") is proved equal to its RTL wherever the RTL is defined (``EQ_GOLDEN_X=dont_care``). Every one also passes the full claim, in which the netlist must agree whatever value an unknown of the reference holds, or did on an earlier layout with the same figures, except the packer's layout with a skew limit on its tree, on which the full claim was not run.
-- The references still hold unknown values that have not been traced to their source: ``x MemRead``, ``x Const`` and ``x Index`` in the Gram array, ``x Index`` and ``x Const`` in the transform pass, ``x Const`` and ``x Index`` in the Cholesky core, and ``x Const`` in the precoder. The unknown constants of the ingress, the packer and both DMA managers are the defaults of two-way selects that are never loaded, and the registers with the job queue have none. The ingress's ``x Index`` is its read of slot 3 of the three-slot arrays at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, which the reference takes unpadded, and whose slot number can never be 3.
+- The references still hold unknown values that have not been traced to their source: ``x MemRead``, ``x Const`` and ``x Index`` in the Gram array, ``x Index`` and ``x Const`` in the transform pass, ``x Const`` and ``x Index`` in the Cholesky core, and ``x Const`` in the precoder. The unknown constants of the ingress, the packer and both DMA managers are the defaults of two-way selects that are never loaded, and the registers with the job queue have none. The ingress's ``x Index`` is the read of slot 3 of its three-slot arrays at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, which the reference takes without the zero padding of the RTL. The slot number there comes from a search of slots 0 to 2 and can never be 3.
 - No routed netlist of the small-matrix engine has been checked, on any RTL. The IDFT's four stages, output unit and frame buffers, each synthesized alone on this RTL, are proved equal to their RTL with the full claim (``make equiv EQ_UNIT=kt_idft_stage EQ_F=syn/kt_idft_flat.f EQ_PARAMS=STAGE=n``, and ``EQ_UNIT=kt_idft_out`` and ``EQ_UNIT=kt_idft_banks`` alike), and the IDFT inside the routed transform pass is proved with that unit.
 - The scheduler's feed phase and transform-pass hold are now written under one enable, which removes two unknown constants of its reference. The feed change is proved equal to the earlier RTL by an induction check of Yosys behind a flat wrapper, but the hold change has no completed proof against the earlier RTL, because the check on the whole scheduler ran out of its 30-minute budget. It rests on reasoning and on ``make test-sched`` and ``make test-sched_sme`` printing exactly what they print on the earlier RTL.
 
