@@ -1137,43 +1137,53 @@ The transform pass holds 260 RAM macros of 128 x 64 and 23 register files of 32 
 
 The small-matrix engine is laid out on a die of 600 x 600 um (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``). Its worst hold path at BC runs from the input port ``mat_data[132]`` into the write data of a Y RAM macro, and the others from X RAM entries into their read registers and from a FIFO write pointer into its macro. The hold repair after global routing ended at +14.2 ps on the wires of global routing. The clock tree is built with ``-max_skew 40`` (``syn/kt_sme_flat.mk``) and reaches its 195,099 sinks between 608 and 644 ps at WC and between 373 and 418 ps at BC on the placement, against 507 to 963 ps at WC for the tree built without a limit. The run took 82 minutes with ``JOBS=4`` and 15.8 GB at its peak, in detailed routing.
 
-On the earlier RTL the packer missed hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a margin, from a line buffer macro's read data through one cell into a FIFO register whose clock arrives about 240 ps later (``make pnr PNR_UNITS=kt_pack_flat`` with the margin removed, 87,855 cells, setup +234.4 / +1,414.5 ps). On the current RTL a margin of 20 ps still left -1.0 ps (TNS -1.0 ps) at the slow corner, on one path from the lane input ``llr_lane[101]`` into the fill skid buffer, which had +20.1 ps on the wires of global routing (84,515 cells, setup +47.3 / +1,332.2 ps, hold +17.1 ps at BC). A hold margin of 40 ps was therefore set for the repair. With that margin and one port budget over both corners the packer met hold with +38.9 / +28.5 ps but setup at WC with only +7.4 ps (92,758 cells), and the hold repair after clock tree synthesis stopped at its buffer limit (about 16,190 buffers). With the port budgets counted per corner it met setup at WC with +105.8 ps and hold with +14.8 / +25.7 ps (81,826 cells), but held 15,084 hold buffers (13,197 after the clock tree and 1,887 after global routing), 18% of its cells. Its tree reached the clock pins between 224 and 543 ps at WC, the read clocks of the precoder line queue's macros first, and the budgets per corner counted from one of those pins, about 300 ps ahead of most registers. ``make hold-trace HOLD_UNIT=kt_pack_flat`` groups the buffers of that layout by the nearest start and end of each chain:
+On the earlier RTL the packer missed hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a margin, from a line buffer macro's read data through one cell into a FIFO register whose clock arrives about 240 ps later (``make pnr PNR_UNITS=kt_pack_flat`` with the margin removed, 87,855 cells, setup +234.4 / +1,414.5 ps). On the current RTL a margin of 20 ps still left -1.0 ps (TNS -1.0 ps) at the slow corner, on one path from the lane input ``llr_lane[101]`` into the fill skid buffer, which had +20.1 ps on the wires of global routing (84,515 cells, setup +47.3 / +1,332.2 ps, hold +17.1 ps at BC). A hold margin of 40 ps was therefore set for the repair. With that margin and one port budget over both corners the packer met hold with +38.9 / +28.5 ps but setup at WC with only +7.4 ps (92,758 cells), and the hold repair after clock tree synthesis stopped at its buffer limit (about 16,190 buffers). With the port budgets counted per corner it met setup at WC with +105.8 ps and hold with +14.8 / +25.7 ps (81,826 cells), but held 15,084 hold buffers (13,197 after the clock tree and 1,887 after global routing), 18% of its cells. Its tree reached the clock pins between 224 and 543 ps at WC, the read clocks of the precoder line queue's macros first, and the budgets per corner counted from one of those pins, about 300 ps ahead of most registers. ``make hold-trace HOLD_UNIT=kt_pack_flat`` groups the buffers by the nearest start and end of each chain. The table gives that layout and two with the tree built with ``-max_skew 40``, as in the scheduler, the first with the margin kept at 40 ps and the second with 25 ps.
 
 .. list-table::
    :header-rows: 1
 
    * - From
      - To
-     - Buffers
-     - Chains
-   * - Input ports (3,048 on ``stat_record``, 1,148 on ``ctx_table``, 382 on ``ctx_err``)
+     - No skew limit, 40 ps
+     - Skew limit, 40 ps
+     - Skew limit, 25 ps
+   * - Input ports (3,048 buffers on ``stat_record``, 1,148 on ``ctx_table`` and 382 on ``ctx_err`` without the limit)
      - Registers, mostly the statistics skid buffer and the record and address registers
      - 5,430
-     - 794
+     - 348
+     - 24
    * - ``prec_data``
      - Write data of the precoder line queue's macros
      - 2,723
-     - 447
+     - 1,138
+     - 894
    * - Read data of the two line queues' macros
      - Their output stage registers (``stage_data``)
      - 1,633
-     - 862
+     - 0
+     - 0
    * - Registers
-     - Registers of the same group, such as FIFO entries and address and total registers that keep their value
+     - Registers of the same group, such as FIFO entries and total registers that keep their value
      - 4,370
-     - 2,621
+     - 1,139
+     - 0
    * - Registers
      - Other registers
      - 547
-     - 305
+     - 157
+     - 0
    * - Registers
      - Write data and address pins of the gather banks and the line queues' macros
      - 381
-     - 291
+     - 729
+     - 330
+   * - All
+     -
+     - 15,084 (18%)
+     - 3,511 (5.0%)
+     - 1,248 (1.8%)
 
-The first three groups came from the spread of the tree. The register paths came mostly from the 40 ps margin, which pads every path shorter than that, and those chains hold one or two buffers each.
-
-``syn/kt_pack_flat.mk`` now builds the tree with ``-max_skew 40``, as in the scheduler, and lowers the margin to 25 ps, still above the 21 ps that the lane inputs lost after routing. The tree then reaches its sinks between 395 and 417 ps at WC on the placement, and the budgets count from a register. The table gives that layout (``make pnr PNR_UNITS=kt_pack_flat JOBS=3``, 3.0 minutes and 2.0 GB). It holds 1,248 hold buffers (882 after the clock tree and 366 after global routing), 1.8% of its 68,252 cells. Of these, 894 sit on ``prec_data`` into the precoder line queue's macros and 330 between registers and the write data of macros, because the macros' Liberty asks 50 ps of hold on their data pins, against at most about 13 ps for a register. Its worst hold paths at WC run from ``stat_record`` into the statistics skid buffer and at BC from ``prec_data`` into a line queue macro. Setup at WC rose from +105.8 to +303.1 ps. Both settings were changed in one run, so their shares of the drop have not been separated. The other units are laid out without a margin.
+With the limit the tree reaches its sinks between 395 and 417 ps at WC on the placement, and the budgets count from a register. The limit alone removed most of the buffers on the inputs and every one behind a macro's read data. The buffers left on register paths with 40 ps were single buffers on a register that keeps its value or on the entries of a FIFO, padded up to the margin. The layout with the limit and 40 ps held 70,515 cells, with setup +320.7 / +1,435.6 ps and hold +52.3 / +23.8 ps. ``syn/kt_pack_flat.mk`` now sets the limit and a margin of 25 ps, still above the 21 ps that the lane inputs lost after routing, and the table of units gives that layout (``make pnr PNR_UNITS=kt_pack_flat JOBS=3``, 3.0 minutes and 2.0 GB). It holds 1,248 hold buffers (882 after the clock tree and 366 after global routing), 1.8% of its 68,252 cells. Nearly all of them lie between a register or ``prec_data`` and the write data of a macro, because the macros' Liberty asks 50 ps of hold on their data pins, against at most about 13 ps for a register. Its worst hold paths at WC run from ``stat_record`` into the statistics skid buffer and at BC from ``prec_data`` into a line queue macro, and setup at WC rose from +105.8 to +303.1 ps. The other units are laid out without a margin.
 
 We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners. The small-matrix engine, the scheduler and the transform pass count their budgets from the arrival at their earliest register clock pin in each corner instead (``PORT_BUDGET_PER_CORNER=1`` in their files under ``syn/``), because their trees are about 225 to 235 ps slower at WC than at BC and every input would meet its register that much later than its budget assumes.
 
