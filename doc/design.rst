@@ -1091,7 +1091,7 @@ Layout of the units
 
 Each unit is synthesized alone and laid out by the stock flow with ``syn/config.mk`` and ``syn/constraints.sdc`` at 3,125 ps, and timed after routing on the extracted wires at the slow (WC) and fast (BC) ASAP7 corners. Every unit is run by ``make pnr PNR_UNITS=<unit>``, with the Gram array at 64 lanes and the Cholesky core with three contexts (``PNR_PARAMS_<unit>`` in the Makefile). The cell count leaves out taps and fill. A routed unit has every signal net with a wire, and the router's rule and antenna counts are zero.
 
-Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` on a machine shared with other runs, where the Gram array took 22.9 minutes and 9.3 GB, the ingress 10.5 minutes and 4.4 GB, the scheduler 8.9 minutes and 3.5 GB, the transform pass 7.9 minutes and 6.0 GB, the Cholesky core 7.3 minutes and 5.2 GB, the packer 5.6 minutes and 2.1 GB, the precoder 4.8 minutes and 3.2 GB, and each of the other four under 1.5 minutes. The IDFT row comes from the RTL before the changes named at the head of "Synthesis of the units". On that RTL the IDFT took 22.1 minutes and 5.8 GB. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
+Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` on a machine shared with other runs, where the Gram array took 22.9 minutes and 9.3 GB, the ingress 10.5 minutes and 4.4 GB, the scheduler 8.9 minutes and 3.5 GB, the transform pass 7.9 minutes and 6.0 GB, the Cholesky core 7.3 minutes and 5.2 GB, the packer 3.0 minutes and 2.0 GB, the precoder 4.8 minutes and 3.2 GB, and each of the other four under 1.5 minutes. The IDFT row comes from the RTL before the changes named at the head of "Synthesis of the units". On that RTL the IDFT took 22.1 minutes and 5.8 GB. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
 
 .. list-table::
    :header-rows: 1
@@ -1122,10 +1122,10 @@ Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` 
      - +414.3 / +1,255.4 ps, TNS 0 / 0
      - +48.2 / +23.2 ps, TNS 0 / 0
    * - ``kt_pack_flat``, current RTL
-     - 81,826 (56)
-     - 88,004 nets, 0 open, 0 rule errors
-     - +105.8 / +1,383.6 ps, TNS 0 / 0
-     - +14.8 / +25.7 ps, TNS 0 / 0
+     - 68,252 (56)
+     - 74,399 nets, 0 open, 0 rule errors
+     - +303.1 / +1,424.0 ps, TNS 0 / 0
+     - +36.1 / +18.7 ps, TNS 0 / 0
    * - ``kt_dma_wr_flat``, current RTL
      - 14,636 (0)
      - 15,329 nets, 0 open, 0 rule errors
@@ -1178,23 +1178,97 @@ The transform pass holds 260 RAM macros of 128 x 64 and 23 register files of 32 
 
 The small-matrix engine is laid out on a die of 600 x 600 um (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``, 21.2 minutes and 15.4 GB at its peak in detailed routing, with the machine shared with other runs). The clock tree is built with ``-max_skew 40`` (``syn/kt_sme_flat.mk``) and reaches its 195,103 sinks between 624 and 636 ps at WC on the placement, against 507 to 963 ps for the tree built without a limit. On the earlier RTL the layout without a hold margin missed hold at BC by 4.2 ps (TNS -11.7 ps) on six endpoints, from the input port ``mat_data[132]`` into the write data of a Y RAM macro, from X RAM entries into their read registers and from a FIFO write pointer into its macro. The repair after global routing had ended at +14.2 ps on the wires of global routing, and the routed wires took about 18 ps of it. The repair therefore keeps a hold margin of 25 ps, and on the current RTL it inserts 1,828 hold buffers (441 after the clock tree and 1,387 after global routing), 0.16% of the cells.
 
-On the earlier RTL the packer missed hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a margin, from a line buffer macro's read data through one cell into a FIFO register whose clock arrives about 240 ps later (``make pnr PNR_UNITS=kt_pack_flat`` with the margin removed, 87,855 cells, setup +234.4 / +1,414.5 ps). On the current RTL a margin of 20 ps still left -1.0 ps (TNS -1.0 ps) at the slow corner, on one path from the lane input ``llr_lane[101]`` into the fill skid buffer, which had +20.1 ps on the wires of global routing (84,515 cells, setup +47.3 / +1,332.2 ps, hold +17.1 ps at BC). ``syn/kt_pack_flat.mk`` therefore sets a hold margin of 40 ps for the repair. With that margin and one port budget over both corners the packer met hold with +38.9 / +28.5 ps but setup at WC with only +7.4 ps (92,758 cells), and the hold repair after clock tree synthesis stopped at its buffer limit (about 16,190 buffers). The file now also counts the port budgets per corner, and the table gives that layout (``make pnr PNR_UNITS=kt_pack_flat JOBS=3``, 2.7 minutes and 2.1 GB), with +105.8 ps of setup slack at WC and 15,084 hold buffers (13,197 after the clock tree and 1,887 after global routing), 18% of its cells. Where they sit has not been traced. The other units are laid out without a margin.
+On the earlier RTL the packer missed hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a margin, from a line buffer macro's read data through one cell into a FIFO register whose clock arrives about 240 ps later (``make pnr PNR_UNITS=kt_pack_flat`` with the margin removed, 87,855 cells, setup +234.4 / +1,414.5 ps). On the current RTL a margin of 20 ps still left -1.0 ps (TNS -1.0 ps) at the slow corner, on one path from the lane input ``llr_lane[101]`` into the fill skid buffer, which had +20.1 ps on the wires of global routing (84,515 cells, setup +47.3 / +1,332.2 ps, hold +17.1 ps at BC). A hold margin of 40 ps was therefore set for the repair. With that margin and one port budget over both corners the packer met hold with +38.9 / +28.5 ps but setup at WC with only +7.4 ps (92,758 cells), and the hold repair after clock tree synthesis stopped at its buffer limit (about 16,190 buffers). With the port budgets counted per corner it met setup at WC with +105.8 ps and hold with +14.8 / +25.7 ps (81,826 cells), but held 15,084 hold buffers (13,197 after the clock tree and 1,887 after global routing), 18% of its cells. Its tree reached the clock pins between 224 and 543 ps at WC, the read clocks of the precoder line queue's macros first, and the budgets per corner counted from one of those pins, about 300 ps ahead of most registers. ``make hold-trace HOLD_UNIT=kt_pack_flat`` groups the buffers by the nearest start and end of each chain. The table gives that layout and two with the tree built with ``-max_skew 40``, as in the scheduler, the first with the margin kept at 40 ps and the second with 25 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - No skew limit, 40 ps
+     - Skew limit, 40 ps
+     - Skew limit, 25 ps
+   * - Input ports (3,048 buffers on ``stat_record``, 1,148 on ``ctx_table`` and 382 on ``ctx_err`` without the limit)
+     - Registers, mostly the statistics skid buffer and the record and address registers
+     - 5,430
+     - 348
+     - 24
+   * - ``prec_data``
+     - Write data of the precoder line queue's macros
+     - 2,723
+     - 1,138
+     - 894
+   * - Read data of the two line queues' macros
+     - Their output stage registers (``stage_data``)
+     - 1,633
+     - 0
+     - 0
+   * - Registers
+     - Registers of the same group, such as FIFO entries and total registers that keep their value
+     - 4,370
+     - 1,139
+     - 0
+   * - Registers
+     - Other registers
+     - 547
+     - 157
+     - 0
+   * - Registers
+     - Write data and address pins of the gather banks and the line queues' macros
+     - 381
+     - 729
+     - 330
+   * - All
+     -
+     - 15,084 (18%)
+     - 3,511 (5.0%)
+     - 1,248 (1.8%)
+
+With the limit the tree reaches its sinks between 395 and 417 ps at WC on the placement, and the budgets count from a register. The limit alone removed most of the buffers on the inputs and every one behind a macro's read data. The buffers left on register paths with 40 ps were single buffers on a register that keeps its value or on the entries of a FIFO, padded up to the margin. The layout with the limit and 40 ps held 70,515 cells, with setup +320.7 / +1,435.6 ps and hold +52.3 / +23.8 ps. ``syn/kt_pack_flat.mk`` now sets the limit and a margin of 25 ps, still above the 21 ps that the lane inputs lost after routing, and the table of units gives that layout (``make pnr PNR_UNITS=kt_pack_flat JOBS=3``, 3.0 minutes and 2.0 GB). It holds 1,248 hold buffers (882 after the clock tree and 366 after global routing), 1.8% of its 68,252 cells. Nearly all of them lie between a register or ``prec_data`` and the write data of a macro, because the macros' Liberty asks 50 ps of hold on their data pins, against at most about 13 ps for a register. Its worst hold paths at WC run from ``stat_record`` into the statistics skid buffer and at BC from ``prec_data`` into a line queue macro, and setup at WC rose from +105.8 to +303.1 ps. The other units are laid out without a margin.
 
 We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners. The small-matrix engine, the scheduler and the transform pass count their budgets from the arrival at their earliest register clock pin in each corner instead (``PORT_BUDGET_PER_CORNER=1`` in their files under ``syn/``), because their trees are about 225 to 235 ps slower at WC than at BC and every input would meet its register that much later than its budget assumes.
+
+The two DMA managers, the registers with the job queue and the ingress were laid out again on the current RTL to count their hold buffers (``make pnr PNR_UNITS=<unit> JOBS=3``), and every figure of their rows came out as before. Their port budgets move by the earliest clock arrival over both corners. The table gives the buffers that the repair logs report after the clock tree and after global routing, and the largest groups that ``make hold-trace HOLD_UNIT=<unit>`` finds on the routed netlist.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Hold buffers (after the tree, after global routing)
+     - Share of the cells
+     - Largest groups, from start to end
+   * - ``kt_dma_rd_flat``
+     - 1,290 (1,081, 209)
+     - 6.6%
+     - 1,156 from ``rdata`` into ``beat_data``, 66 from the request ports into the split registers
+   * - ``kt_dma_wr_flat``
+     - 120 (0, 120)
+     - 0.8%
+     - 119 from ``w_data`` and ``w_strb`` into the write data skid buffer
+   * - ``kt_ctl_flat``
+     - 553 (277, 276)
+     - 1.9%
+     - 418 from ``desc_rsp_data`` into ``desc_words_q``, 123 from the error ports into ``err_q``
+   * - ``kt_ingress_flat``
+     - 18,519 (12,303, 6,216)
+     - 6.4%
+     - 11,311 from ``smp_rsp_data`` into ``smp0_data``, 5,414 from ``chn_rsp_data`` into ``chan0_data``
+
+The read manager and the ingress hold more than 5% of their cells in hold buffers, and 90% of them sit between a wide read data port and the register that takes it without logic. The earliest clock arrival over both corners is that of BC (103.9 ps in the read manager, 332.9 ps in the ingress). At WC the tree reaches the registers between 193 and 201 ps and between 578 and 606 ps, so these inputs meet their registers about 90 and 245 ps later than their budgets assume, and the worst hold slack before the repair was -12.6 and -211.1 ps. Budgets per corner, as in the scheduler, would remove that gap, and they have not been tried on these two units.
 
 Equivalence of the routed units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The equivalence check (its target is in ``tools/README.rst``) is run with ``EQ_NETLIST`` set to the routed ``6_final.v``. Every row marked "current RTL" is the layout whose netlist was checked, and each of these netlists is proved equal to its RTL with ``EQ_GOLDEN_X=dont_care``, that is wherever the RTL is defined, with the verdict ``EQUIVALENT`` (exit 0). Each of them also passes the full claim (``EQ_GOLDEN_X=free``, the default), in which the netlist must agree whatever value an unknown of the reference holds. The Gram array was laid out again for its full claim with the same figures, and passes it in 5.5 minutes with its synthesis.
+The equivalence check (its target is in ``tools/README.rst``) is run with ``EQ_NETLIST`` set to the routed ``6_final.v``. Every row marked "current RTL" is the layout whose netlist was checked, and each of these netlists is proved equal to its RTL with ``EQ_GOLDEN_X=dont_care``, that is wherever the RTL is defined, with the verdict ``EQUIVALENT`` (exit 0). Each of them also passes the full claim (``EQ_GOLDEN_X=free``, the default), or did on an earlier layout with the same figures, except the packer's layout with a skew limit on its tree, on which the full claim was not run. In the full claim the netlist must agree whatever value an unknown of the reference holds. The Gram array was laid out again for its full claim with the same figures, and passes it in 5.5 minutes with its synthesis.
 
 - ``EQ_UNIT=kt_demap_flat``, the whole demapper, with ``EQ_RESET="rst_n: 0"``. The routed unit of the current RTL passes in 91 s with its synthesis, and in 94 s with the full claim. Its reference (``make equiv-ref EQ_UNIT=kt_demap_flat``) holds one unknown value, the finding ``x MemRead``, which is not the contents of a RAM before its first write but the arm of the read of the 12-entry output FIFO (``u_demap.u_fifo``, in flops, ``kt_fifo.sv`` line 69) for read pointers 12 to 15, where the FIFO's own bound test gives zero, so it is never selected.
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset. The routed lane of the current RTL passes in 43 s with its synthesis on its 64 output bits, and in 37 s with the full claim. Its reference holds no unknown value.
-- ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles. The routed unit of the current RTL passes in 13 s with its synthesis on its 2,741 output bits, and in 10 s with the full claim. Its reference holds no unknown constant, because the producer index is written under one enable with a two-way data select.
-- ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, on its 720 output bits. The routed write manager of the current RTL passes in 7 s with its synthesis, and in 6 s with the full claim. Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the skid buffer, at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
-- ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The routed read manager of the current RTL passes in 8 s with its synthesis, and in 7 s with the full claim. Its reference holds unknown constants of the same form in the request split registers (``split_valid``, ``split_addr``, ``split_beats`` and ``split_route``) and in the error code and detail of each of the 16 IDs.
+- ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles. The routed unit of the current RTL, laid out again with the same figures, passes in 10 s with its synthesis on its 2,741 output bits, and an earlier layout with the same figures passed the full claim in 10 s. Its reference holds no x, z or undriven finding, because the producer index is written under one enable with a two-way data select.
+- ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, on its 720 output bits. The routed write manager of the current RTL, laid out again with the same figures, passes in 4 s with its synthesis, and an earlier layout with the same figures passed the full claim in 6 s. Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the write data skid buffer (``u_w_skid``), at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
+- ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The routed read manager of the current RTL, laid out again with the same figures, passes in about 5 s with its synthesis, and an earlier layout with the same figures passed the full claim in 7 s. Its reference holds unknown constants of the same form, never loaded, in the request split registers (``split_valid``, ``split_addr``, ``split_beats`` and bits 5:0 of ``split_route``) and in ``id_code`` and ``id_detail`` of each of the 16 IDs.
 - ``EQ_UNIT=kt_precoder_flat``, with the same reset, on its 540 output bits and the 5,892 pins of its 166 RAM macros. The routed precoder of the current RTL passes in 121 s with its synthesis and ``EQ_GOLDEN_X=dont_care``, and in 110 s with the full claim. Its reference holds the finding ``x Const``, whose cells were not located further. On the earlier RTL the reference read an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM, and the routed precoder passed with the full claim in 208 s.
 
-With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL passes in 27 s with its synthesis (668 output bits, 4,576 pins of its 56 macros) and in 25 s with the full claim, the routed scheduler of the current RTL in 41 s with its synthesis (3,613 output bits, 29,708 pins of its 210 macros) and in 50 s with the full claim, the routed ingress of the current RTL with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 110 s with its synthesis (and in 98 s with the full claim), and the routed Cholesky core of the current RTL in 3.4 minutes with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``) and in 3.3 minutes with the full claim. The Cholesky core's reference holds the findings ``x Const`` and ``x Index``, which were not followed further. The ingress's reference holds unknown constants at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, and a finding ``x Index`` that was not followed further. The packer's reference holds unknown constants (finding ``x Const``) as the default input of case selects that load registers of its fill, drain and statistics parts, their skid buffers and ``req_q_valid``. On the earlier RTL, whose gather banks could be read past their end, the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner. The scheduler's reference on the current RTL (``make equiv-ref EQ_UNIT=kt_bp_sched_flat``) holds no x, z or undriven finding, and its ``out/ref.v`` has no unknown constant and no shift-read that can pass the end of its word. The routed Gram array of the current RTL at 64 lanes passes with ``EQ_GOLDEN_X=dont_care`` in 243 s and with the full claim in 329 s (1,155 output bits, 2,880 pins of its 20 macros). Its reference (``make equiv-ref EQ_UNIT=kt_gram_flat``, which takes ``Lanes=64``) holds ``x Const`` as the default input of the two-way selects of ``kind`` (``kt_gram.sv`` line 121) and ``u_rows.position`` (``kt_gram_rows.sv`` lines 159 to 169), whose enables are set only with one of the two selects or with a reset or start that overrides them, ``x MemRead`` in the read of the six-entry row queue (``u_rows.u_queue``) at read pointers 6 and 7, and ``x Index`` in the reads of ``y_store`` past its 12 symbols in each of the 64 lanes (``kt_gram_array.sv`` line 147), where the bound tests of ``kt_fifo.sv`` line 69 and ``kt_gram_array.sv`` line 146 give zero, so none of its unknown values is ever loaded. The routed transform pass of the current RTL, with its IDFT and no black boxes beyond its 283 RAM macros, passes in the same way in 241 s with its synthesis (452 output bits, 21,678 macro pins), and with the full claim in 205 s. Its reference holds the findings ``x Index`` and ``x Const``, which have not been traced either. Each of these runs names the unit in ``EQ_UNIT`` with ``EQ_RESET="rst_n: 0"``.
+With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL, laid out with the skew limit, passes in 31 s with its synthesis (668 output bits, 4,576 pins of its 56 macros), where its layout without the limit had passed in 27 s and in 25 s with the full claim, the routed scheduler of the current RTL in 41 s with its synthesis (3,613 output bits, 29,708 pins of its 210 macros) and in 50 s with the full claim, the routed ingress of the current RTL, laid out again with the same figures, with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 90 s with its synthesis (an earlier layout with the same figures passed the full claim in 98 s), and the routed Cholesky core of the current RTL in 3.4 minutes with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``) and in 3.3 minutes with the full claim. The Cholesky core's reference holds the findings ``x Const`` and ``x Index``, which were not followed further. The ingress's unknown constants (``x Const``) are the defaults of two-way selects that are never loaded, in ``chan_head``, ``err.valid``, the 36 entries of ``stats`` and ``block``, ``running`` and ``step`` of the stream. Its finding ``x Index`` lies at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, where the reference reads the three-slot arrays unpadded and gets x at slot 3, while the RTL reads their zero-padded copies there. The slot number comes from a search of slots 0 to 2 and can never be 3. The packer's 27 unknown constants (finding ``x Const``) are the defaults of two-way selects that are never loaded, in ``quad_q``, ``quad_base_q``, ``symbol_q``, ``symbol_base_q``, ``sc_q``, ``sc_word_q``, ``rb_q``, ``rb_base_q``, ``rb_left_q`` and ``group_last_q`` of the fill, ``layer_q``, ``layer_addr_q``, ``symbol_q``, ``word_q``, ``scratch_addr_q`` and ``sc_offset_q`` of the drain, ``sc_q``, ``entry_q``, ``totals_q``, ``addr_q``, ``scale_run_q`` and ``scale_layer_q`` of the statistics writer, ``skid_valid`` and ``out_data`` of the fill's and the statistics writer's skid buffers, and ``req_q_valid``. On the earlier RTL, whose gather banks could be read past their end, the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner. The scheduler's reference on the current RTL (``make equiv-ref EQ_UNIT=kt_bp_sched_flat``) holds no x, z or undriven finding, and its ``out/ref.v`` has no unknown constant and no shift-read that can pass the end of its word. The routed Gram array of the current RTL at 64 lanes passes with ``EQ_GOLDEN_X=dont_care`` in 243 s and with the full claim in 329 s (1,155 output bits, 2,880 pins of its 20 macros). Its reference (``make equiv-ref EQ_UNIT=kt_gram_flat``, which takes ``Lanes=64``) holds ``x Const`` as the default input of the two-way selects of ``kind`` (``kt_gram.sv`` line 121) and ``u_rows.position`` (``kt_gram_rows.sv`` lines 159 to 169), whose enables are set only with one of the two selects or with a reset or start that overrides them, ``x MemRead`` in the read of the six-entry row queue (``u_rows.u_queue``) at read pointers 6 and 7, and ``x Index`` in the reads of ``y_store`` past its 12 symbols in each of the 64 lanes (``kt_gram_array.sv`` line 147), where the bound tests of ``kt_fifo.sv`` line 69 and ``kt_gram_array.sv`` line 146 give zero, so none of its unknown values is ever loaded. The routed transform pass of the current RTL, with its IDFT and no black boxes beyond its 283 RAM macros, passes in the same way in 241 s with its synthesis (452 output bits, 21,678 macro pins), and with the full claim in 205 s. Its reference holds the findings ``x Index`` and ``x Const``, which have not been traced either. Each of these runs names the unit in ``EQ_UNIT`` with ``EQ_RESET="rst_n: 0"``.
 
 The reference of the small-matrix engine (``make equiv-ref EQ_UNIT=kt_sme_flat``, 0.5 s and 114 MB) holds ``x Const`` only as the default input of the selects of 11 control registers that the case on the state writes in some of its arms alone (``pass_row`` and ``wait_count`` at ``kt_sme_step_load.sv`` line 394, ``term``, ``pass_row``, ``pass_wait``, ``comp_layers``, ``comp_terms`` and ``group`` at ``kt_sme_step_seq.sv`` line 134, and ``feed``, ``stored`` and ``norm_issued`` at ``kt_sme_step_init.sv`` line 569), whose enables are set only in those arms, and its ``x Index`` has no unknown value behind it, because it comes from the reads of ``param_x_shift``, ``param_mu``, ``param_scale`` and ``param_shift`` (``kt_sme.sv`` lines 426 and 512 to 514), which the reference builds as shifts over the rows that each index can reach, and none of these shifts can pass the end of its word.
 
