@@ -1,4 +1,4 @@
-// The transform pass with its IDFT and flat ports, so that it can be synthesized as a unit.
+// The transform pass with its IDFT, the demapper input mux and flat ports, so that it can be synthesized as a unit.
 module kt_dfts_pass_flat
   import kt_pkg::*;
 (
@@ -6,14 +6,14 @@ module kt_dfts_pass_flat
     input  logic                              rst_n,
     input  kt_ctx_t      [        KtTags-1:0] ctx_table,
     input  logic         [        KtTags-1:0] ctx_abort,
-    input  logic                              tap_valid,
-    input  logic                              tap_ready,
-    input  logic         [        KtTagW-1:0] tap_tag,
-    input  logic         [         KtScW-1:0] tap_sc,
-    input  logic         [     KtSymbolW-1:0] tap_symbol,
-    input  logic                              tap_job_last,
-    input  logic                              tap_transform,
-    input  kt_re_lane_t  [KtLanesPerBeat-1:0] tap_lane,
+    input  logic                              sme_valid,
+    output logic                              sme_ready,
+    input  logic         [        KtTagW-1:0] sme_tag,
+    input  logic         [         KtScW-1:0] sme_sc,
+    input  logic         [     KtSymbolW-1:0] sme_symbol,
+    input  logic                              sme_job_last,
+    input  logic                              sme_transform,
+    input  kt_re_lane_t  [KtLanesPerBeat-1:0] sme_lane,
     input  logic                              llr_valid,
     input  logic                              llr_ready,
     input  logic         [        KtTagW-1:0] llr_tag,
@@ -36,25 +36,26 @@ module kt_dfts_pass_flat
     input  logic                              rd_rsp_valid,
     input  logic         [    KtSmpDataW-1:0] rd_rsp_data,
     input  kt_rd_route_t                      rd_rsp_route,
-    output logic                              out_valid,
-    output logic         [        KtTagW-1:0] out_tag,
-    output logic         [         KtScW-1:0] out_sc,
-    output logic         [     KtSymbolW-1:0] out_symbol,
-    output logic                              out_job_last,
-    output logic                              out_transform,
-    output kt_re_lane_t  [KtLanesPerBeat-1:0] out_lane,
-    input  logic                              out_ready,
+    output logic                              demap_valid,
+    output logic         [        KtTagW-1:0] demap_tag,
+    output logic         [         KtScW-1:0] demap_sc,
+    output logic         [     KtSymbolW-1:0] demap_symbol,
+    output logic                              demap_job_last,
+    output logic                              demap_transform,
+    output kt_re_lane_t  [KtLanesPerBeat-1:0] demap_lane,
+    input  logic                              demap_ready,
     output logic                              hold_done_valid,
     output logic         [        KtTagW-1:0] hold_done_tag,
     output logic         [        KtTags-1:0] busy_tag
 );
 
   kt_ctx_if ctx_link ();
-  kt_re_if tap_link ();
+  kt_re_if sme_link ();
   kt_llr_if llr_link ();
   kt_dfts_if dfts_link ();
   kt_rd_if #(.DataW(KtSmpDataW)) rd_link ();
-  kt_re_if out_link ();
+  kt_re_if pass_link ();
+  kt_re_if demap_link ();
   kt_hold_if hold_link ();
 
   // CONTEXT
@@ -64,15 +65,15 @@ module kt_dfts_pass_flat
   assign ctx_link.err = '0;
   assign ctx_link.halted = 1'b0;
 
-  // EQUALIZER TAP
-  assign tap_link.valid = tap_valid;
-  assign tap_link.ready = tap_ready;
-  assign tap_link.tag = tap_tag;
-  assign tap_link.sc = tap_sc;
-  assign tap_link.symbol = tap_symbol;
-  assign tap_link.job_last = tap_job_last;
-  assign tap_link.transform = tap_transform;
-  assign tap_link.lane = tap_lane;
+  // EQUALIZER BEATS
+  assign sme_link.valid = sme_valid;
+  assign sme_link.tag = sme_tag;
+  assign sme_link.sc = sme_sc;
+  assign sme_link.symbol = sme_symbol;
+  assign sme_link.job_last = sme_job_last;
+  assign sme_link.transform = sme_transform;
+  assign sme_link.lane = sme_lane;
+  assign sme_ready = sme_link.ready;
 
   // LLR TAP
   assign llr_link.valid = llr_valid;
@@ -102,15 +103,15 @@ module kt_dfts_pass_flat
   assign rd_link.rsp_data = rd_rsp_data;
   assign rd_link.rsp_route = rd_rsp_route;
 
-  // TRANSFORM BEATS
-  assign out_valid = out_link.valid;
-  assign out_tag = out_link.tag;
-  assign out_sc = out_link.sc;
-  assign out_symbol = out_link.symbol;
-  assign out_job_last = out_link.job_last;
-  assign out_transform = out_link.transform;
-  assign out_lane = out_link.lane;
-  assign out_link.ready = out_ready;
+  // DEMAPPER BEATS
+  assign demap_valid = demap_link.valid;
+  assign demap_tag = demap_link.tag;
+  assign demap_sc = demap_link.sc;
+  assign demap_symbol = demap_link.symbol;
+  assign demap_job_last = demap_link.job_last;
+  assign demap_transform = demap_link.transform;
+  assign demap_lane = demap_link.lane;
+  assign demap_link.ready = demap_ready;
 
   // HOLD
   assign hold_done_valid = hold_link.done_valid;
@@ -120,13 +121,21 @@ module kt_dfts_pass_flat
       .clk     (clk),
       .rst_n   (rst_n),
       .ctx     (ctx_link.user),
-      .tap     (tap_link.mon),
+      .tap     (sme_link.mon),
       .llr_tap (llr_link.mon),
       .link    (dfts_link.pass),
       .rd      (rd_link.client),
-      .out     (out_link.src),
+      .out     (pass_link.src),
       .hold    (hold_link.pass),
       .busy_tag(busy_tag)
+  );
+
+  kt_dfts_mux u_dfts_mux (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .pass (pass_link.dst),
+      .sme  (sme_link.dst),
+      .out  (demap_link.src)
   );
 
 endmodule
