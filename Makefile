@@ -114,10 +114,11 @@ PARAMS :=
 # LAYOUT UNITS
 # Each unit is laid out alone, from syn/<unit>.f where there is one. The Gram
 # array is laid out at 64 lanes, and the Cholesky core with the three contexts
-# of the full design.
+# of the full design. The IDFT is laid out inside the transform pass, and
+# syn/kt_idft_flat.f stays for the equivalence runs of its parts.
 PNR_UNITS ?= kt_demap_flat kt_bp_sched_flat kt_gram_flat kt_sme_flat kt_chol_core kt_pack_flat \
-             kt_dma_rd_flat kt_dma_wr_flat kt_ctl_flat kt_precoder_flat kt_ingress_flat kt_idft_flat \
-             kt_dfts_pass_flat
+             kt_dma_rd_flat kt_dma_wr_flat kt_ctl_flat kt_precoder_flat kt_ingress_flat kt_dfts_pass_flat \
+             kt_fetch_flat
 PNR_PARAMS_kt_gram_flat := Lanes=64
 PNR_PARAMS_kt_chol_core := Contexts=3
 
