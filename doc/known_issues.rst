@@ -31,17 +31,16 @@ The unit layouts, their equivalence proofs and the synthesis runs of the units a
 
 Layout:
 
-- The full design has not been laid out. Each unit is laid out alone (``make pnr PNR_UNITS=<unit>``). On the RTL of this release twelve units route with no rule error and no negative setup or hold slack at either corner: the whole demapper, the demapper lane, the Cholesky core, the packer, both DMA managers, the registers with the job queue, the scheduler, the precoder, the ingress, the Gram array at 64 lanes and the transform pass with its IDFT.
+- The full design has not been laid out. Each unit is laid out alone (``make pnr PNR_UNITS=<unit>``). On the RTL of this release thirteen units route with no rule error and no negative setup or hold slack at either corner: the whole demapper, the demapper lane, the Cholesky core, the packer, both DMA managers, the registers with the job queue, the scheduler, the precoder with its two taps, the ingress, the Gram array at 64 lanes, the transform pass with its IDFT and input mux, and the tile fetch with both read arbiters.
 - The small-matrix engine has not been laid out on this RTL. On the earlier RTL it routed with no rule error and met setup at both corners and hold at WC, but missed hold at BC by 4.2 ps (TNS -11.7 ps) on about six endpoints (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``, 82 minutes and 15.8 GB). A hold margin for the repair, as the packer has, has not been tried.
-- The IDFT alone (``kt_idft_flat``) has not been laid out on this RTL. It is laid out inside the transform pass.
-- Several modules of the default build sit in no laid-out unit: the Cholesky engine around its core (``kt_chol``), the tile fetch and the two read arbiters, the transform mux and the precoder's two taps.
-- The precoder meets hold at BC by only 3.4 ps (``make pnr PNR_UNITS=kt_precoder_flat``).
-- The scheduler holds 2,121 hold buffers (1.4% of its cells), the transform pass 1,721 (0.5%) and the Gram array 21,367 (2.8%). The whole demapper holds 2,463 (2.1%). The packer holds 15,084 (18% of its 81,826 cells) with port budgets per corner, and where they sit has not been traced. The hold buffers of the other six routed units were not counted before their flow databases were deleted. The scheduler and the transform pass count their port budgets per corner, and without that their hold repairs inserted 21,880 and 19,342 buffers (12.8% and 5.1% of their cells), against 45,043 and 29,792 on the earlier RTL without a skew limit on the tree.
+- The Cholesky engine around its core (``kt_chol`` with its completion queue) sits in no laid-out unit. Every other module of the default build is in a unit of ``PNR_UNITS``, though that of the small-matrix engine has not been laid out on this RTL (above), and two instances are laid out only at other parameters: the channel read manager (``u_dma_chn``, 512-bit data) is laid out as the 1,024-bit sample manager, and the Gram array at 64 lanes.
+- The precoder with its taps meets hold at BC by only 1.8 ps (``make pnr PNR_UNITS=kt_precoder_flat JOBS=3``), from the write registers of its X slot RAMs into the macros' write data. A hold margin for the repair has not been tried.
+- The scheduler holds 2,121 hold buffers (1.4% of its cells), the transform pass 1,721 (0.5%) and the Gram array 21,367 (2.8%). The whole demapper holds 2,463 (2.1%), the precoder with its taps 2,841 (1.5%) and the fetch unit one. The packer holds 15,084 (18% of its 81,826 cells) with port budgets per corner, and where they sit has not been traced. The hold buffers of the other six routed units were not counted before their flow databases were deleted. The scheduler and the transform pass count their port budgets per corner, and without that their hold repairs inserted 21,880 and 19,342 buffers (12.8% and 5.1% of their cells), against 45,043 and 29,792 on the earlier RTL without a skew limit on the tree. The precoder with its taps, laid out without a skew limit and with one port budget over both corners, had 23,169 (11.4%).
 - The port timing of the unit layouts assumes that every neighbouring unit sees the same clock insertion delay as the unit itself. The input hold and output setup checks are pessimistic, and the input setup check is optimistic by the spread of the insertion delay.
 
 Equivalence:
 
-- Every routed netlist of this RTL (``doc/design.rst``, section "Equivalence of the routed units") is proved equal to its RTL wherever the RTL is defined (``EQ_GOLDEN_X=dont_care``). Every one also passes the full claim, in which the netlist must agree whatever value an unknown of the reference holds.
+- Every routed netlist of this RTL (``doc/design.rst``, section "Equivalence of the routed units") is proved equal to its RTL wherever the RTL is defined (``EQ_GOLDEN_X=dont_care``). Every one but the precoder with its taps, the transform pass with its input mux and the fetch unit also passes the full claim, in which the netlist must agree whatever value an unknown of the reference holds. Those three were not run under the full claim.
 - The references still hold unknown values that have not been traced to their source: ``x MemRead``, ``x Const`` and ``x Index`` in the Gram array, ``x Index`` and ``x Const`` in the transform pass, ``x Const`` and ``x Index`` in the Cholesky core, ``x Index`` in the ingress beside its ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, and ``x Const`` in the precoder. The packer's and both DMA managers' are the defaults of two-way selects that are never loaded.
 - No routed netlist of the small-matrix engine has been checked, on any RTL. The IDFT's four stages, output unit and frame buffers, each synthesized alone on this RTL, are proved equal to their RTL with the full claim (``make equiv EQ_UNIT=kt_idft_stage EQ_F=syn/kt_idft_flat.f EQ_PARAMS=STAGE=n``, and ``EQ_UNIT=kt_idft_out`` and ``EQ_UNIT=kt_idft_banks`` alike), and the IDFT inside the routed transform pass is proved with that unit.
 - The scheduler's feed phase and transform-pass hold are now written under one enable, which removes two unknown constants of its reference. The feed change is proved equal to the earlier RTL by an induction check of Yosys behind a flat wrapper, but the hold change has no completed proof against the earlier RTL, because the check on the whole scheduler ran out of its 30-minute budget. It rests on reasoning and on ``make test-sched`` and ``make test-sched_sme`` printing exactly what they print on the earlier RTL.
@@ -52,7 +51,7 @@ Synthesis:
 - The small-matrix engine synthesized alone misses the clock on its netlist by 149.4 ps (TNS -1,356.7 ps) on 34 endpoints, all in the first product and shift of the gain (``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``). Its estimate meets the clock and its layout meets setup.
 - The packer synthesized alone misses the clock on its netlist by 138 ps (``make synth TOP=kt_pack_flat RTL_F=syn/kt_pack_flat.f``). Its estimate and its layout meet it.
 - Several unit runs predate even the earlier RTL of the unit layouts. The small-matrix engine row of the unit table was taken on the equalization engine alone, the step engine row behind a wrapper that the shared array has since removed, and the transform pass run on the 21-bit IDFT. The whole IDFT has not been synthesized with 23-bit values.
-- The precoder taps, which decide on a link's beat in the cycle it is offered and pass the ready of the ingress and scheduler links, have not been synthesized or timed alone. Neither have the operand selection in front of the shared array of the small-matrix engine and the eight-term group sum of the norm.
+- The precoder taps, which decide on a link's beat in the cycle it is offered and pass the ready of the ingress and scheduler links, are synthesized and timed only inside the precoder unit, whose layout meets the clock. The operand selection in front of the shared array of the small-matrix engine and the eight-term group sum of the norm have not been synthesized or timed alone.
 - The flat synthesis of the top with the Gram array at 64 lanes ran out of memory at 13.3 GB after 18 minutes, so ``make netlist`` keeps every module with its own ports. Nothing is optimised across module borders there, and its estimate (91 ps short of 3,125 ps, with no path across a border timed) is not that of a flat build.
 
 Netlist simulation:
