@@ -35,13 +35,13 @@ Layout:
 - The small-matrix engine has not been laid out on this RTL. On the earlier RTL it routed with no rule error and met setup at both corners and hold at WC, but missed hold at BC by 4.2 ps (TNS -11.7 ps) on about six endpoints (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``, 82 minutes and 15.8 GB). A hold margin for the repair, as the packer has, has not been tried.
 - The Cholesky engine around its core (``kt_chol`` with its completion queue) sits in no laid-out unit. Every other module of the default build is in a unit of ``PNR_UNITS``, though that of the small-matrix engine has not been laid out on this RTL (above), and two instances are laid out only at other parameters: the channel read manager (``u_dma_chn``, 512-bit data) is laid out as the 1,024-bit sample manager, and the Gram array at 64 lanes.
 - The precoder with its taps meets hold at BC by only 1.8 ps (``make pnr PNR_UNITS=kt_precoder_flat JOBS=3``), from the write registers of its X slot RAMs into the macros' write data. A hold margin for the repair has not been tried.
-- The scheduler holds 2,121 hold buffers (1.4% of its cells), the transform pass 1,721 (0.5%) and the Gram array 21,367 (2.8%). The whole demapper holds 2,463 (2.1%), the precoder with its taps 2,841 (1.5%) and the fetch unit one. The packer holds 15,084 (18% of its 81,826 cells) with port budgets per corner, and where they sit has not been traced. The hold buffers of the other six routed units were not counted before their flow databases were deleted. The scheduler and the transform pass count their port budgets per corner, and without that their hold repairs inserted 21,880 and 19,342 buffers (12.8% and 5.1% of their cells), against 45,043 and 29,792 on the earlier RTL without a skew limit on the tree. The precoder with its taps, laid out without a skew limit and with one port budget over both corners, had 23,169 (11.4%).
+- The scheduler holds 2,121 hold buffers (1.4% of its cells), the transform pass with its input mux 2,730 (0.8%) and the Gram array 21,367 (2.8%). The whole demapper holds 2,463 (2.1%), the precoder with its taps 2,841 (1.5%) and the fetch unit one. The packer holds 15,084 (18% of its 81,826 cells) with port budgets per corner, and where they sit has not been traced. The hold buffers of the other six routed units were not counted before their flow databases were deleted. The scheduler and the transform pass count their port budgets per corner, and without that their hold repairs inserted 21,880 and 19,342 buffers (12.8% and 5.1% of their cells), against 45,043 and 29,792 on the earlier RTL without a skew limit on the tree. The precoder with its taps, laid out without a skew limit and with one port budget over both corners, had 23,169 (11.4%).
 - The port timing of the unit layouts assumes that every neighbouring unit sees the same clock insertion delay as the unit itself. The input hold and output setup checks are pessimistic, and the input setup check is optimistic by the spread of the insertion delay.
 
 Equivalence:
 
 - Every routed netlist of this RTL (``doc/design.rst``, section "Equivalence of the routed units") is proved equal to its RTL wherever the RTL is defined (``EQ_GOLDEN_X=dont_care``). Every one but the precoder with its taps, the transform pass with its input mux and the fetch unit also passes the full claim, in which the netlist must agree whatever value an unknown of the reference holds. Those three were not run under the full claim.
-- The references still hold unknown values that have not been traced to their source: ``x MemRead``, ``x Const`` and ``x Index`` in the Gram array, ``x Index`` and ``x Const`` in the transform pass, ``x Const`` and ``x Index`` in the Cholesky core, ``x Index`` in the ingress beside its ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, and ``x Const`` in the precoder. The packer's and both DMA managers' are the defaults of two-way selects that are never loaded.
+- The references still hold unknown values that have not been traced to their source: ``x MemRead``, ``x Const`` and ``x Index`` in the Gram array, ``x Const`` and ``x Index`` in the Cholesky core, and ``x Index`` in the ingress beside its ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``. The packer's, both DMA managers', the fetch unit's and the transform pass's unknown constants are the defaults of selects that are never loaded. The precoder's come from flop-array entries that are written part by part but always whole, and the transform pass's ``x Index`` marks a read whose four-bit index cannot pass the end of its 16 entries.
 - No routed netlist of the small-matrix engine has been checked, on any RTL. The IDFT's four stages, output unit and frame buffers, each synthesized alone on this RTL, are proved equal to their RTL with the full claim (``make equiv EQ_UNIT=kt_idft_stage EQ_F=syn/kt_idft_flat.f EQ_PARAMS=STAGE=n``, and ``EQ_UNIT=kt_idft_out`` and ``EQ_UNIT=kt_idft_banks`` alike), and the IDFT inside the routed transform pass is proved with that unit.
 - The scheduler's feed phase and transform-pass hold are now written under one enable, which removes two unknown constants of its reference. The feed change is proved equal to the earlier RTL by an induction check of Yosys behind a flat wrapper, but the hold change has no completed proof against the earlier RTL, because the check on the whole scheduler ran out of its 30-minute budget. It rests on reasoning and on ``make test-sched`` and ``make test-sched_sme`` printing exactly what they print on the earlier RTL.
 
