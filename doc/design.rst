@@ -1050,7 +1050,7 @@ Layout of the units
 
 Each unit is synthesized alone and laid out by the stock flow with ``syn/config.mk`` and ``syn/constraints.sdc`` at 3,125 ps, and timed after routing on the extracted wires at the slow (WC) and fast (BC) ASAP7 corners. Every unit is run by ``make pnr PNR_UNITS=<unit>``, with the Gram array at 64 lanes and the Cholesky core with three contexts (``PNR_PARAMS_<unit>`` in the Makefile). The cell count leaves out taps and fill. A routed unit has every signal net with a wire, and the router's rule and antenna counts are zero.
 
-Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` on a machine shared with other runs, where the Gram array took 22.9 minutes and 9.3 GB, the ingress 10.5 minutes and 4.4 GB, the transform pass with its input mux 9.2 minutes and 6.0 GB, the scheduler 8.9 minutes and 3.5 GB, the Cholesky core 7.3 minutes and 5.2 GB, the precoder with its taps 6.9 minutes and 3.8 GB, the packer 5.6 minutes and 2.1 GB, the fetch unit 41 s and 0.6 GB, and each of the other four under 1.5 minutes. The small-matrix engine row comes from the RTL before the changes named at the head of "Synthesis of the units". The IDFT is laid out inside the transform pass and has no row of its own. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
+Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` on a machine shared with other runs, where the Gram array took 22.9 minutes and 9.3 GB, the ingress 10.5 minutes and 4.4 GB, the transform pass with its input mux 9.2 minutes and 6.0 GB, the scheduler 8.9 minutes and 3.5 GB, the Cholesky core 7.3 minutes and 5.2 GB, the packer 5.6 minutes and 2.1 GB, the precoder with its taps 5.1 minutes and 3.9 GB, the fetch unit 41 s and 0.6 GB, and each of the other four under 1.5 minutes. The small-matrix engine row comes from the RTL before the changes named at the head of "Synthesis of the units". The IDFT is laid out inside the transform pass and has no row of its own. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
 
 .. list-table::
    :header-rows: 1
@@ -1111,10 +1111,10 @@ Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` 
      - +1,129.2 / +1,651.5 ps, TNS 0 / 0
      - +50.7 / +13.5 ps, TNS 0 / 0
    * - ``kt_precoder_flat`` (with its channel and inverse taps), current RTL
-     - 183,691 (234)
-     - 221,635 nets, 0 open, 0 rule errors
-     - +565.4 / +1,436.8 ps, TNS 0 / 0
-     - +31.6 / +1.8 ps, TNS 0 / 0
+     - 185,505 (234)
+     - 223,449 nets, 0 open, 0 rule errors
+     - +563.8 / +1,439.5 ps, TNS 0 / 0
+     - +31.7 / +13.2 ps, TNS 0 / 0
    * - ``kt_ingress_flat``, current RTL
      - 290,634 (36)
      - 301,535 nets, 0 open, 0 rule errors
@@ -1135,13 +1135,13 @@ On the earlier RTL, with window banks of 928 words, the laid-out scheduler held 
 
 The transform pass holds 260 RAM macros of 128 x 64 and 23 register files of 32 x 46, each with its signal pins along one edge. The macro placer packs them about 2 um apart over the whole die, with a pin edge facing the gap in 220 of the 230 pairs of neighbouring macros, and global routing of that placement stopped on congestion (22,940 overflowing edges), every overflowing gcell within 3 um of a macro and most of them on M6 and M7. ``syn/macro_columns.tcl`` therefore places the macros in columns whose pin edges face channels of standard cells (13 columns of 23 and 7 channels of 42.3 um on a 540 x 540 um die), and the unit routed in 28.5 minutes and 6.1 GB on the earlier RTL. The IDFT alone was laid out with the same column placement on the earlier RTL, and is now laid out only inside the transform pass. On the current RTL the clock tree of the transform pass is built with ``-max_skew 40`` (``syn/kt_dfts_pass_flat.mk``) and reaches its 52,909 sinks between 542 and 556 ps at WC on the placement. With port budgets from the earliest arrival over both corners the hold repair inserted 19,342 buffers (5.1% of the cells, against 29,792 on the earlier RTL without the limit). The worst endpoints of the first repair are write data pins of the read buffer's macros (WNS -183.5 ps at WC), and the port budgets count from the earliest arrival of 312 ps at BC, as in the scheduler. ``syn/kt_dfts_pass_flat.mk`` therefore counts the port budgets per corner as well, and the repair then inserted 1,721 hold buffers (205 after the clock tree and 1,516 after global routing), 0.5% of 359,283 cells, with setup +387.5 / +1,435.3 ps and hold +45.1 / +17.1 ps. Without the setting the layout had 376,883 cells, setup +387.3 / +1,457.3 ps and hold +38.8 / +16.5 ps. The unit now also holds the demapper input mux, which takes the engine's beats and sends the demapper's as ports, and it is laid out with the same settings. Its tree reaches its 52,911 sinks between 499 and 517 ps at WC, and the repair inserts 2,730 hold buffers (437 after the clock tree and 2,293 after global routing), 0.8% of the 361,542 cells. The table gives that layout (``make pnr PNR_UNITS=kt_dfts_pass_flat JOBS=3``). Its worst setup path at WC runs through the carry of an accumulator in the IDFT stage ``g_stage[1]``.
 
-The precoder unit holds the channel tap, the inverse tap and the precoder, wired as in the top. The channel tap's buffer adds 68 register files of 64 x 64 to the 166 macros of the precoder, and the core sized at 40% utilization (a die of 355 x 355 um) routes them with the flow's own macro placement. Built without a skew limit, the clock tree reached its 23,762 sinks between 313 and 598 ps at WC, and the hold repair inserted 19,045 buffers after the clock tree and 4,124 after global routing, 11.4% of 204,048 cells. The worst endpoints before the repair were the registers of the channel tap's beat stage, which take 1,044 input ports straight (-331.5 ps). ``syn/kt_precoder_flat.mk`` therefore builds the tree with ``-max_skew 40`` and counts the port budgets per corner. The tree then reaches its sinks between 436 and 467 ps at WC, and the repair inserts 2,841 hold buffers (868 after the clock tree and 1,973 after global routing), 1.5% of the 183,691 cells. The table gives that layout (``make pnr PNR_UNITS=kt_precoder_flat JOBS=3``). Its hold slack at BC of +1.8 ps lies on paths from the write registers of the X slot RAMs (``xw_data``) through one inverter into the write data of their macros, whose clock arrives about 22 ps after the register's. Without the two settings the unit met hold at BC with +11.6 ps and setup with +592.0 / +1,275.6 ps.
+The precoder unit holds the channel tap, the inverse tap and the precoder, wired as in the top. The channel tap's buffer adds 68 register files of 64 x 64 to the 166 macros of the precoder, and the core sized at 40% utilization (a die of 355 x 355 um) routes them with the flow's own macro placement. Built without a skew limit, the clock tree reached its 23,762 sinks between 313 and 598 ps at WC, and the hold repair inserted 19,045 buffers after the clock tree and 4,124 after global routing, 11.4% of 204,048 cells. The worst endpoints before the repair were the registers of the channel tap's beat stage, which take 1,044 input ports straight (-331.5 ps). ``syn/kt_precoder_flat.mk`` therefore builds the tree with ``-max_skew 40`` and counts the port budgets per corner. The tree then reaches its sinks between 436 and 467 ps at WC, and the repair inserted 2,841 hold buffers (868 after the clock tree and 1,973 after global routing), 1.5% of 183,691 cells. That layout met hold at BC with only +1.8 ps, on paths from the write registers of the X slot RAMs (``xw_data``) through one inverter into the write data of their macros, whose clock arrives about 22 ps after the register's. Without the two settings the unit had met hold at BC with +11.6 ps and setup with +592.0 / +1,275.6 ps. The file therefore also sets a hold margin of 20 ps for the repair, which then inserts 4,655 hold buffers (3,201 after the clock tree and 1,454 after global routing), 2.5% of the 185,505 cells, and the worst hold path at BC, on the same kind of path, has +13.2 ps. The table gives that layout (``make pnr PNR_UNITS=kt_precoder_flat JOBS=3``).
 
 The fetch unit holds the tile fetch and the arbiters in front of the two read managers. Each arbiter passes the read data of its manager to both of its requesters, so the unit has about 7,460 ports, nearly all of them data, and ``syn/kt_fetch_flat.mk`` gives it a die of 220 x 220 um for their pins. Its hold repair inserts one buffer, after global routing.
 
 The small-matrix engine is laid out on a die of 600 x 600 um (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``). Its worst hold path at BC runs from the input port ``mat_data[132]`` into the write data of a Y RAM macro, and the others from X RAM entries into their read registers and from a FIFO write pointer into its macro. The hold repair after global routing ended at +14.2 ps on the wires of global routing. The clock tree is built with ``-max_skew 40`` (``syn/kt_sme_flat.mk``) and reaches its 195,099 sinks between 608 and 644 ps at WC and between 373 and 418 ps at BC on the placement, against 507 to 963 ps at WC for the tree built without a limit. The run took 82 minutes with ``JOBS=4`` and 15.8 GB at its peak, in detailed routing.
 
-On the earlier RTL the packer missed hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a margin, from a line buffer macro's read data through one cell into a FIFO register whose clock arrives about 240 ps later (``make pnr PNR_UNITS=kt_pack_flat`` with the margin removed, 87,855 cells, setup +234.4 / +1,414.5 ps). On the current RTL a margin of 20 ps still left -1.0 ps (TNS -1.0 ps) at the slow corner, on one path from the lane input ``llr_lane[101]`` into the fill skid buffer, which had +20.1 ps on the wires of global routing (84,515 cells, setup +47.3 / +1,332.2 ps, hold +17.1 ps at BC). ``syn/kt_pack_flat.mk`` therefore sets a hold margin of 40 ps for the repair. With that margin and one port budget over both corners the packer met hold with +38.9 / +28.5 ps but setup at WC with only +7.4 ps (92,758 cells), and the hold repair after clock tree synthesis stopped at its buffer limit (about 16,190 buffers). The file now also counts the port budgets per corner, and the table gives that layout (``make pnr PNR_UNITS=kt_pack_flat JOBS=3``, 2.7 minutes and 2.1 GB), with +105.8 ps of setup slack at WC and 15,084 hold buffers (13,197 after the clock tree and 1,887 after global routing), 18% of its cells. Where they sit has not been traced. The other units are laid out without a margin.
+On the earlier RTL the packer missed hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a margin, from a line buffer macro's read data through one cell into a FIFO register whose clock arrives about 240 ps later (``make pnr PNR_UNITS=kt_pack_flat`` with the margin removed, 87,855 cells, setup +234.4 / +1,414.5 ps). On the current RTL a margin of 20 ps still left -1.0 ps (TNS -1.0 ps) at the slow corner, on one path from the lane input ``llr_lane[101]`` into the fill skid buffer, which had +20.1 ps on the wires of global routing (84,515 cells, setup +47.3 / +1,332.2 ps, hold +17.1 ps at BC). ``syn/kt_pack_flat.mk`` therefore sets a hold margin of 40 ps for the repair. With that margin and one port budget over both corners the packer met hold with +38.9 / +28.5 ps but setup at WC with only +7.4 ps (92,758 cells), and the hold repair after clock tree synthesis stopped at its buffer limit (about 16,190 buffers). The file now also counts the port budgets per corner, and the table gives that layout (``make pnr PNR_UNITS=kt_pack_flat JOBS=3``, 2.7 minutes and 2.1 GB), with +105.8 ps of setup slack at WC and 15,084 hold buffers (13,197 after the clock tree and 1,887 after global routing), 18% of its cells. Where they sit has not been traced. The precoder has a hold margin of 20 ps too, and the other units are laid out without one.
 
 We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners. The small-matrix engine, the scheduler, the transform pass and the precoder count their budgets from the arrival at their earliest register clock pin in each corner instead (``PORT_BUDGET_PER_CORNER=1`` in their files under ``syn/``), because their trees are about 170 to 235 ps slower at WC than at BC and every input would meet its register that much later than its budget assumes.
 
@@ -1155,7 +1155,7 @@ The equivalence check (its target is in ``tools/README.rst``) is run with ``EQ_N
 - ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles. The routed unit of the current RTL passes in 13 s with its synthesis on its 2,741 output bits, and in 10 s with the full claim. Its reference holds no unknown constant, because the producer index is written under one enable with a two-way data select.
 - ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, on its 720 output bits. The routed write manager of the current RTL passes in 7 s with its synthesis, and in 6 s with the full claim. Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the skid buffer, at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
 - ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The routed read manager of the current RTL passes in 8 s with its synthesis, and in 7 s with the full claim. Its reference holds unknown constants of the same form in the request split registers (``split_valid``, ``split_addr``, ``split_beats`` and ``split_route``) and in the error code and detail of each of the 16 IDs.
-- ``EQ_UNIT=kt_precoder_flat``, the precoder with its two taps, with the same reset, on its 3,589 output bits and the 15,684 pins of its 234 RAM macros. The routed unit of the current RTL passes in 80 s with its synthesis. Its reference holds only the finding ``x Const``, which comes from flop arrays whose entries are written part by part under one index: the fields of ``slot_info`` and the shifts of ``slot_shift`` in ``kt_precoder`` and the two fields of ``key_queue`` in the channel tap. Every part of such an entry is written in the same cycle, so no unknown value is stored, and a copy of the sources with whole-entry writes gives a reference without the finding. The precoder without its taps passed the full claim in 110 s on the routed netlist of the current RTL, and on the earlier RTL its reference read an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM.
+- ``EQ_UNIT=kt_precoder_flat``, the precoder with its two taps, with the same reset, on its 3,589 output bits and the 15,684 pins of its 234 RAM macros. The routed unit of the current RTL, with its hold margin, passes in 82 s with its synthesis. Its reference holds only the finding ``x Const``, which comes from flop arrays whose entries are written part by part under one index: the fields of ``slot_info`` and the shifts of ``slot_shift`` in ``kt_precoder`` and the two fields of ``key_queue`` in the channel tap. Every part of such an entry is written in the same cycle, so no unknown value is stored, and a copy of the sources with whole-entry writes gives a reference without the finding. The precoder without its taps passed the full claim in 110 s on the routed netlist of the current RTL, and on the earlier RTL its reference read an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM.
 - ``EQ_UNIT=kt_fetch_flat``, with the same reset, on its 3,335 output bits. The routed fetch unit passes in 4 s with its synthesis. Its reference holds unknown constants (finding ``x Const``) of the two-way form of the DMA managers, as the default of the selects by ``start`` and ``tile_end`` that load ``tiles_left``, ``tile_index``, ``tile_last``, ``chn_tile_addr`` and ``smp_tile_addr`` in the tile fetch, which are loaded only when one of the two is set.
 
 With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL passes in 27 s with its synthesis (668 output bits, 4,576 pins of its 56 macros) and in 25 s with the full claim, the routed scheduler of the current RTL in 41 s with its synthesis (3,613 output bits, 29,708 pins of its 210 macros) and in 50 s with the full claim, whose reference holds no x, z or undriven finding, the routed ingress of the current RTL with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 110 s with its synthesis (and in 98 s with the full claim), and the routed Cholesky core of the current RTL in 3.4 minutes with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``) and in 3.3 minutes with the full claim. The Cholesky core's reference holds the findings ``x Const`` and ``x Index``, which were not followed further. The ingress's reference holds unknown constants at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, and a finding ``x Index`` that was not followed further. The packer's reference holds unknown constants (finding ``x Const``) as the default input of case selects that load registers of its fill, drain and statistics parts, their skid buffers and ``req_q_valid``. On the earlier RTL, whose gather banks could be read past their end, the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner. The routed Gram array of the current RTL at 64 lanes passes with ``EQ_GOLDEN_X=dont_care`` in 243 s and with the full claim in 329 s (1,155 output bits, 2,880 pins of its 20 macros), and its reference holds the findings ``x MemRead``, ``x Const`` and ``x Index``, which have not been traced. The routed transform pass of the current RTL, with its IDFT, the demapper input mux and no black boxes beyond its 283 RAM macros, passes in the same way in 201 s with its synthesis (453 output bits, 21,678 macro pins). Without the mux it also passed the full claim, in 205 s. Its reference holds unknown constants (finding ``x Const``) only as the defaults of selects that are loaded when one of their conditions holds, in the scratch reader (``req_state``, ``req_symbol``, ``row_addr``, ``chunk_addr``, ``beats_left``, ``point``, ``word`` and ``rd_active``) and in the pass control (``active``), and the finding ``x Index`` marks the collector's read of ``sums[{tap_group, k}]``, whose four-bit index cannot pass the 16 entries. Each of these runs names the unit in ``EQ_UNIT`` with ``EQ_RESET="rst_n: 0"``.

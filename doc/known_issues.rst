@@ -34,8 +34,7 @@ Layout:
 - The full design has not been laid out. Each unit is laid out alone (``make pnr PNR_UNITS=<unit>``). On the RTL of this release thirteen units route with no rule error and no negative setup or hold slack at either corner: the whole demapper, the demapper lane, the Cholesky core, the packer, both DMA managers, the registers with the job queue, the scheduler, the precoder with its two taps, the ingress, the Gram array at 64 lanes, the transform pass with its IDFT and input mux, and the tile fetch with both read arbiters.
 - The small-matrix engine has not been laid out on this RTL. On the earlier RTL it routed with no rule error and met setup at both corners and hold at WC, but missed hold at BC by 4.2 ps (TNS -11.7 ps) on about six endpoints (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``, 82 minutes and 15.8 GB). A hold margin for the repair, as the packer has, has not been tried.
 - The Cholesky engine around its core (``kt_chol`` with its completion queue) sits in no laid-out unit. Every other module of the default build is in a unit of ``PNR_UNITS``, though that of the small-matrix engine has not been laid out on this RTL (above), and two instances are laid out only at other parameters: the channel read manager (``u_dma_chn``, 512-bit data) is laid out as the 1,024-bit sample manager, and the Gram array at 64 lanes.
-- The precoder with its taps meets hold at BC by only 1.8 ps (``make pnr PNR_UNITS=kt_precoder_flat JOBS=3``), from the write registers of its X slot RAMs into the macros' write data. A hold margin for the repair has not been tried.
-- The scheduler holds 2,121 hold buffers (1.4% of its cells), the transform pass with its input mux 2,730 (0.8%) and the Gram array 21,367 (2.8%). The whole demapper holds 2,463 (2.1%), the precoder with its taps 2,841 (1.5%) and the fetch unit one. The packer holds 15,084 (18% of its 81,826 cells) with port budgets per corner, and where they sit has not been traced. The hold buffers of the other six routed units were not counted before their flow databases were deleted. The scheduler and the transform pass count their port budgets per corner, and without that their hold repairs inserted 21,880 and 19,342 buffers (12.8% and 5.1% of their cells), against 45,043 and 29,792 on the earlier RTL without a skew limit on the tree. The precoder with its taps, laid out without a skew limit and with one port budget over both corners, had 23,169 (11.4%).
+- The scheduler holds 2,121 hold buffers (1.4% of its cells), the transform pass with its input mux 2,730 (0.8%) and the Gram array 21,367 (2.8%). The whole demapper holds 2,463 (2.1%), the precoder with its taps 4,655 (2.5%, with a hold margin of 20 ps) and the fetch unit one. The packer holds 15,084 (18% of its 81,826 cells) with port budgets per corner, and where they sit has not been traced. The hold buffers of the other six routed units were not counted before their flow databases were deleted. The scheduler and the transform pass count their port budgets per corner, and without that their hold repairs inserted 21,880 and 19,342 buffers (12.8% and 5.1% of their cells), against 45,043 and 29,792 on the earlier RTL without a skew limit on the tree. The precoder with its taps, laid out without a skew limit and with one port budget over both corners, had 23,169 (11.4%).
 - The port timing of the unit layouts assumes that every neighbouring unit sees the same clock insertion delay as the unit itself. The input hold and output setup checks are pessimistic, and the input setup check is optimistic by the spread of the insertion delay.
 
 Equivalence:
