@@ -978,7 +978,7 @@ Timed on the netlist itself with ideal clocks and unbuffered nets, five units mi
      - From a window write address of the input stage (``u_input.port_addr[6]``) into the write address pins of the window macros. One inverter of the smallest size drives 160 macro pins (871 fF) unbuffered and takes 5.6 ns. The routed scheduler meets setup with +1,129.2 ps at WC.
    * - ``g_precoder.u_chan_tap``
      - -451.1 ps
-     - From the read pointer of the tap's RAM FIFO (``u_fifo.g_ram.rd_ptr[0]``) into the pointer's next value (``rd_ptr[2]``). One inverter of the smallest size drives 70 loads (372 fF) unbuffered and takes 2.4 ns, and the increment follows. The taps sit in no laid-out unit, so no routed figure covers this path (``doc/known_issues.rst``).
+     - From the read pointer of the tap's RAM FIFO (``u_fifo.g_ram.rd_ptr[0]``) into the pointer's next value (``rd_ptr[2]``). One inverter of the smallest size drives 70 loads (372 fF) unbuffered and takes 2.4 ns, and the increment follows. The routed precoder with its taps meets setup with +563.8 ps at WC.
    * - ``u_sme``
      - -49.6 ps
      - The final sum of a dot-product lane (``g_lane[1].u_dot``, ``quad_i3[3][0]`` to ``sum_i[40]``), a ripple chain of 40 adder cells among 81. The estimate accepts it. The routed small-matrix engine meets setup with +414.3 ps at WC.
@@ -1091,7 +1091,7 @@ Layout of the units
 
 Each unit is synthesized alone and laid out by the stock flow with ``syn/config.mk`` and ``syn/constraints.sdc`` at 3,125 ps, and timed after routing on the extracted wires at the slow (WC) and fast (BC) ASAP7 corners. Every unit is run by ``make pnr PNR_UNITS=<unit>``, with the Gram array at 64 lanes and the Cholesky core with three contexts (``PNR_PARAMS_<unit>`` in the Makefile). The cell count leaves out taps and fill. A routed unit has every signal net with a wire, and the router's rule and antenna counts are zero.
 
-Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` on a machine shared with other runs, where the Gram array took 22.9 minutes and 9.3 GB, the ingress 10.5 minutes and 4.4 GB, the scheduler 8.9 minutes and 3.5 GB, the transform pass 7.9 minutes and 6.0 GB, the Cholesky core 7.3 minutes and 5.2 GB, the packer 3.0 minutes and 2.0 GB, the precoder 4.8 minutes and 3.2 GB, and each of the other four under 1.5 minutes. The IDFT row comes from the RTL before the changes named at the head of "Synthesis of the units". On that RTL the IDFT took 22.1 minutes and 5.8 GB. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
+Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` on a machine shared with other runs, where the Gram array took 22.9 minutes and 9.3 GB, the ingress 10.5 minutes and 4.4 GB, the transform pass with its input mux 9.2 minutes and 6.0 GB, the scheduler 8.9 minutes and 3.5 GB, the Cholesky core 7.3 minutes and 5.2 GB, the precoder with its taps 5.1 minutes and 3.9 GB, the packer 3.0 minutes and 2.0 GB, the fetch unit 41 s and 0.6 GB, and each of the other four under 1.5 minutes. The IDFT is laid out inside the transform pass and has no row of its own. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
 
 .. list-table::
    :header-rows: 1
@@ -1131,11 +1131,11 @@ Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` 
      - 15,329 nets, 0 open, 0 rule errors
      - +1,852.5 / +2,164.9 ps, TNS 0 / 0
      - +12.3 / +34.2 ps, TNS 0 / 0
-   * - ``kt_dfts_pass_flat`` (with its IDFT), current RTL
-     - 359,283 (283)
-     - 423,492 nets, 0 open, 0 rule errors
-     - +387.5 / +1,435.3 ps, TNS 0 / 0
-     - +45.1 / +17.1 ps, TNS 0 / 0
+   * - ``kt_dfts_pass_flat`` (with its IDFT and the demapper input mux), current RTL
+     - 361,542 (283)
+     - 425,998 nets, 0 open, 0 rule errors
+     - +331.7 / +1,373.0 ps, TNS 0 / 0
+     - +38.5 / +12.3 ps, TNS 0 / 0
    * - ``kt_dma_rd_flat`` (1,024-bit data), current RTL
      - 19,417 (0)
      - 20,567 nets, 0 open, 0 rule errors
@@ -1151,30 +1151,34 @@ Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` 
      - 165,469 nets, 0 open, 0 rule errors
      - +1,129.2 / +1,651.5 ps, TNS 0 / 0
      - +50.7 / +13.5 ps, TNS 0 / 0
-   * - ``kt_precoder_flat``, current RTL
-     - 179,062 (166)
-     - 211,478 nets, 0 open, 0 rule errors
-     - +604.3 / +1,540.2 ps, TNS 0 / 0
-     - +53.0 / +3.4 ps, TNS 0 / 0
+   * - ``kt_precoder_flat`` (with its channel and inverse taps), current RTL
+     - 185,505 (234)
+     - 223,449 nets, 0 open, 0 rule errors
+     - +563.8 / +1,439.5 ps, TNS 0 / 0
+     - +31.7 / +13.2 ps, TNS 0 / 0
    * - ``kt_ingress_flat``, current RTL
      - 290,634 (36)
      - 301,535 nets, 0 open, 0 rule errors
      - +1,370.4 / +1,658.5 ps, TNS 0 / 0
      - +48.2 / +15.3 ps, TNS 0 / 0
-   * - ``kt_idft_flat``
-     - 336,025 (260)
-     - 396,244 nets, 0 open, 0 rule errors
-     - +334.2 / +1,367.0 ps, TNS 0 / 0
-     - +40.4 / +13.7 ps, TNS 0 / 0
    * - ``kt_gram_flat`` (64 lanes), current RTL
      - 751,204 (20)
      - 793,916 nets, 0 open, 0 rule errors
      - +661.0 / +1,873.1 ps, TNS 0 / 0
      - +55.9 / +12.9 ps, TNS 0 / 0
+   * - ``kt_fetch_flat`` (tile fetch and both read arbiters), current RTL
+     - 3,235 (0)
+     - 5,718 nets, 0 open, 0 rule errors
+     - +583.3 / +1,539.6 ps, TNS 0 / 0
+     - +45.8 / +37.0 ps, TNS 0 / 0
 
 On the earlier RTL, with window banks of 928 words, the laid-out scheduler held 186 macros of 64 x 64 and 14 of 32 x 46 in a core at 30% utilization (``syn/kt_bp_sched_flat.mk``), about 73,600 um^2 of macros with halos. On the current RTL the window takes 196 macros, and the unit still routes clean at 30% utilization with 210 macros. Its clock tree is built with ``-max_skew 40`` and reaches its 28,818 sinks between 522 and 535 ps at WC on the placement. With port budgets from the earliest clock arrival over both corners, which is 299 ps at BC, every input path at WC meets a register clock about 225 ps later than its budget assumes, and the hold repair inserted 21,880 buffers (12.8% of 170,573 cells, against 45,043 on the earlier RTL without the skew limit), most of them on paths from the input ports into the write data pins of the step rows macros. ``syn/kt_bp_sched_flat.mk`` therefore counts the port budgets per corner (``PORT_BUDGET_PER_CORNER=1``), as the small-matrix engine does, and the repair then inserts 2,121 hold buffers (152 after the clock tree and 1,969 after global routing), 1.4% of the 150,608 cells. The table gives that layout (``make pnr PNR_UNITS=kt_bp_sched_flat JOBS=3``, 4.8 minutes and 3.4 GB). The platform has no larger two-port macro that routes clean. The 128 x 64 register file has M4 power pins 24 nm from its edge pins, where wide M4 needs 72 nm, and a layout of the window banks alone kept 6,610 rule errors on 128 x 64 macros and routed clean on 64 x 64 ones. The RAM wrapper therefore does not offer that macro, and in the full design the precoder's channel tap FIFO takes 68 macros of 64 x 64 instead of 34 of 128 x 64.
 
-The transform pass holds 260 RAM macros of 128 x 64 and 23 register files of 32 x 46, each with its signal pins along one edge. The macro placer packs them about 2 um apart over the whole die, with a pin edge facing the gap in 220 of the 230 pairs of neighbouring macros, and global routing of that placement stopped on congestion (22,940 overflowing edges), every overflowing gcell within 3 um of a macro and most of them on M6 and M7. ``syn/macro_columns.tcl`` therefore places the macros in columns whose pin edges face channels of standard cells (13 columns of 23 and 7 channels of 42.3 um on a 540 x 540 um die), and the unit routed in 28.5 minutes and 6.1 GB on the earlier RTL. The IDFT is laid out with the same column placement. On the current RTL the clock tree of the transform pass is built with ``-max_skew 40`` (``syn/kt_dfts_pass_flat.mk``) and reaches its 52,909 sinks between 542 and 556 ps at WC on the placement. With port budgets from the earliest arrival over both corners the hold repair inserted 19,342 buffers (5.1% of the cells, against 29,792 on the earlier RTL without the limit). The worst endpoints of the first repair are write data pins of the read buffer's macros (WNS -183.5 ps at WC), and the port budgets count from the earliest arrival of 312 ps at BC, as in the scheduler. ``syn/kt_dfts_pass_flat.mk`` therefore counts the port budgets per corner as well, and the repair then inserts 1,721 hold buffers (205 after the clock tree and 1,516 after global routing), 0.5% of the 359,283 cells. The table gives that layout (8.5 minutes and 5.9 GB with ``JOBS=3``). Without the setting the layout had 376,883 cells, setup +387.3 / +1,457.3 ps and hold +38.8 / +16.5 ps. Its worst setup path at WC runs from an accumulator of the IDFT's first stage into its hold register.
+The transform pass holds 260 RAM macros of 128 x 64 and 23 register files of 32 x 46, each with its signal pins along one edge. The macro placer packs them about 2 um apart over the whole die, with a pin edge facing the gap in 220 of the 230 pairs of neighbouring macros, and global routing of that placement stopped on congestion (22,940 overflowing edges), every overflowing gcell within 3 um of a macro and most of them on M6 and M7. ``syn/macro_columns.tcl`` therefore places the macros in columns whose pin edges face channels of standard cells (13 columns of 23 and 7 channels of 42.3 um on a 540 x 540 um die), and the unit routed in 28.5 minutes and 6.1 GB on the earlier RTL. The IDFT alone was laid out with the same column placement on the earlier RTL, and is now laid out only inside the transform pass. On the current RTL the clock tree of the transform pass is built with ``-max_skew 40`` (``syn/kt_dfts_pass_flat.mk``) and reaches its 52,909 sinks between 542 and 556 ps at WC on the placement. With port budgets from the earliest arrival over both corners the hold repair inserted 19,342 buffers (5.1% of the cells, against 29,792 on the earlier RTL without the limit). The worst endpoints of the first repair are write data pins of the read buffer's macros (WNS -183.5 ps at WC), and the port budgets count from the earliest arrival of 312 ps at BC, as in the scheduler. ``syn/kt_dfts_pass_flat.mk`` therefore counts the port budgets per corner as well, and the repair then inserted 1,721 hold buffers (205 after the clock tree and 1,516 after global routing), 0.5% of 359,283 cells, with setup +387.5 / +1,435.3 ps and hold +45.1 / +17.1 ps. Without the setting the layout had 376,883 cells, setup +387.3 / +1,457.3 ps and hold +38.8 / +16.5 ps. The unit now also holds the demapper input mux, which takes the engine's beats and sends the demapper's as ports, and it is laid out with the same settings. Its tree reaches its 52,911 sinks between 499 and 517 ps at WC, and the repair inserts 2,730 hold buffers (437 after the clock tree and 2,293 after global routing), 0.8% of the 361,542 cells. The table gives that layout (``make pnr PNR_UNITS=kt_dfts_pass_flat JOBS=3``). Its worst setup path at WC runs through the carry of an accumulator in the IDFT stage ``g_stage[1]``.
+
+The precoder unit holds the channel tap, the inverse tap and the precoder, wired as in the top. The channel tap's buffer adds 68 register files of 64 x 64 to the 166 macros of the precoder, and the core sized at 40% utilization (a die of 355 x 355 um) routes them with the flow's own macro placement. Built without a skew limit, the clock tree reached its 23,762 sinks between 313 and 598 ps at WC, and the hold repair inserted 19,045 buffers after the clock tree and 4,124 after global routing, 11.4% of 204,048 cells. The worst endpoints before the repair were the registers of the channel tap's beat stage, which take 1,044 input ports straight (-331.5 ps). ``syn/kt_precoder_flat.mk`` therefore builds the tree with ``-max_skew 40`` and counts the port budgets per corner. The tree then reaches its sinks between 436 and 467 ps at WC, and the repair inserted 2,841 hold buffers (868 after the clock tree and 1,973 after global routing), 1.5% of 183,691 cells. That layout met hold at BC with only +1.8 ps, on paths from the write registers of the X slot RAMs (``xw_data``) through one inverter into the write data of their macros, whose clock arrives about 22 ps after the register's. Without the two settings the unit had met hold at BC with +11.6 ps and setup with +592.0 / +1,275.6 ps. The file therefore also sets a hold margin of 20 ps for the repair, which then inserts 4,655 hold buffers (3,201 after the clock tree and 1,454 after global routing), 2.5% of the 185,505 cells, and the worst hold path at BC, on the same kind of path, has +13.2 ps. The table gives that layout (``make pnr PNR_UNITS=kt_precoder_flat JOBS=3``).
+
+The fetch unit holds the tile fetch and the arbiters in front of the two read managers. Each arbiter passes the read data of its manager to both of its requesters, so the unit has about 7,460 ports, nearly all of them data, and ``syn/kt_fetch_flat.mk`` gives it a die of 220 x 220 um for their pins. Its hold repair inserts one buffer, after global routing.
 
 The small-matrix engine is laid out on a die of 600 x 600 um (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``, 21.2 minutes and 15.4 GB at its peak in detailed routing, with the machine shared with other runs). The clock tree is built with ``-max_skew 40`` (``syn/kt_sme_flat.mk``) and reaches its 195,103 sinks between 624 and 636 ps at WC on the placement, against 507 to 963 ps for the tree built without a limit. On the earlier RTL the layout without a hold margin missed hold at BC by 4.2 ps (TNS -11.7 ps) on six endpoints, from the input port ``mat_data[132]`` into the write data of a Y RAM macro, from X RAM entries into their read registers and from a FIFO write pointer into its macro. The repair after global routing had ended at +14.2 ps on the wires of global routing, and the routed wires took about 18 ps of it. The repair therefore keeps a hold margin of 25 ps, and on the current RTL it inserts 1,828 hold buffers (441 after the clock tree and 1,387 after global routing), 0.16% of the cells.
 
@@ -1224,9 +1228,9 @@ On the earlier RTL the packer missed hold at the slow corner by 4.6 ps (TNS -6.6
      - 3,511 (5.0%)
      - 1,248 (1.8%)
 
-With the limit the tree reaches its sinks between 395 and 417 ps at WC on the placement, and the budgets count from a register. The limit alone removed most of the buffers on the inputs and every one behind a macro's read data. The buffers left on register paths with 40 ps were single buffers on a register that keeps its value or on the entries of a FIFO, padded up to the margin. The layout with the limit and 40 ps held 70,515 cells, with setup +320.7 / +1,435.6 ps and hold +52.3 / +23.8 ps. ``syn/kt_pack_flat.mk`` now sets the limit and a margin of 25 ps, still above the 21 ps that the lane inputs lost after routing, and the table of units gives that layout (``make pnr PNR_UNITS=kt_pack_flat JOBS=3``, 3.0 minutes and 2.0 GB). It holds 1,248 hold buffers (882 after the clock tree and 366 after global routing), 1.8% of its 68,252 cells. Nearly all of them lie between a register or ``prec_data`` and the write data of a macro, because the macros' Liberty asks 50 ps of hold on their data pins, against at most about 13 ps for a register. Its worst hold paths at WC run from ``stat_record`` into the statistics skid buffer and at BC from ``prec_data`` into a line queue macro, and setup at WC rose from +105.8 to +303.1 ps. The other units are laid out without a margin.
+With the limit the tree reaches its sinks between 395 and 417 ps at WC on the placement, and the budgets count from a register. The limit alone removed most of the buffers on the inputs and every one behind a macro's read data. The buffers left on register paths with 40 ps were single buffers on a register that keeps its value or on the entries of a FIFO, padded up to the margin. The layout with the limit and 40 ps held 70,515 cells, with setup +320.7 / +1,435.6 ps and hold +52.3 / +23.8 ps. ``syn/kt_pack_flat.mk`` now sets the limit and a margin of 25 ps, still above the 21 ps that the lane inputs lost after routing, and the table of units gives that layout (``make pnr PNR_UNITS=kt_pack_flat JOBS=3``, 3.0 minutes and 2.0 GB). It holds 1,248 hold buffers (882 after the clock tree and 366 after global routing), 1.8% of its 68,252 cells. Nearly all of them lie between a register or ``prec_data`` and the write data of a macro, because the macros' Liberty asks 50 ps of hold on their data pins, against at most about 13 ps for a register. Its worst hold paths at WC run from ``stat_record`` into the statistics skid buffer and at BC from ``prec_data`` into a line queue macro, and setup at WC rose from +105.8 to +303.1 ps. The precoder with its taps keeps a hold margin of 20 ps and the small-matrix engine one of 25 ps, and the other units are laid out without a margin.
 
-We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners. The small-matrix engine, the scheduler and the transform pass count their budgets from the arrival at their earliest register clock pin in each corner instead (``PORT_BUDGET_PER_CORNER=1`` in their files under ``syn/``), because their trees are about 225 to 235 ps slower at WC than at BC and every input would meet its register that much later than its budget assumes.
+We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners. The small-matrix engine, the scheduler, the transform pass and the precoder count their budgets from the arrival at their earliest register clock pin in each corner instead (``PORT_BUDGET_PER_CORNER=1`` in their files under ``syn/``), because their trees are about 170 to 235 ps slower at WC than at BC and every input would meet its register that much later than its budget assumes.
 
 The two DMA managers, the registers with the job queue and the ingress were laid out again on the current RTL to count their hold buffers (``make pnr PNR_UNITS=<unit> JOBS=3``), and every figure of their rows came out as before. Their port budgets move by the earliest clock arrival over both corners. The table gives the buffers that the repair logs report after the clock tree and after global routing, and the largest groups that ``make hold-trace HOLD_UNIT=<unit>`` finds on the routed netlist.
 
@@ -1259,16 +1263,17 @@ The read manager and the ingress hold more than 5% of their cells in hold buffer
 Equivalence of the routed units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The equivalence check (its target is in ``tools/README.rst``) is run with ``EQ_NETLIST`` set to the routed ``6_final.v``. Every row marked "current RTL" is the layout whose netlist was checked, and each of these netlists is proved equal to its RTL with ``EQ_GOLDEN_X=dont_care``, that is wherever the RTL is defined, with the verdict ``EQUIVALENT`` (exit 0). Each of them also passes the full claim (``EQ_GOLDEN_X=free``, the default), or did on an earlier layout with the same figures, except the packer's layout with a skew limit on its tree, on which the full claim was not run. In the full claim the netlist must agree whatever value an unknown of the reference holds. The Gram array was laid out again for its full claim with the same figures, and passes it in 5.5 minutes with its synthesis.
+The equivalence check (its target is in ``tools/README.rst``) is run with ``EQ_NETLIST`` set to the routed ``6_final.v``. Every row marked "current RTL" is the layout whose netlist was checked, and each of these netlists is proved equal to its RTL with ``EQ_GOLDEN_X=dont_care``, that is wherever the RTL is defined, with the verdict ``EQUIVALENT`` (exit 0). The full claim (``EQ_GOLDEN_X=free``, the default), in which the netlist must agree whatever value an unknown of the reference holds, is not part of the sign-off. The sentences below name the layouts of this RTL that also passed it, some of them on an earlier layout with the same figures. It was not run on the packer with its skew limit, the precoder with its taps, the transform pass with its input mux, the fetch unit or the small-matrix engine. The Gram array was laid out again for its full claim with the same figures, and passes it in 5.5 minutes with its synthesis.
 
 - ``EQ_UNIT=kt_demap_flat``, the whole demapper, with ``EQ_RESET="rst_n: 0"``. The routed unit of the current RTL passes in 91 s with its synthesis, and in 94 s with the full claim. Its reference (``make equiv-ref EQ_UNIT=kt_demap_flat``) holds one unknown value, the finding ``x MemRead``, which is not the contents of a RAM before its first write but the arm of the read of the 12-entry output FIFO (``u_demap.u_fifo``, in flops, ``kt_fifo.sv`` line 69) for read pointers 12 to 15, where the FIFO's own bound test gives zero, so it is never selected.
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset. The routed lane of the current RTL passes in 43 s with its synthesis on its 64 output bits, and in 37 s with the full claim. Its reference holds no unknown value.
 - ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles. The routed unit of the current RTL, laid out again with the same figures, passes in 10 s with its synthesis on its 2,741 output bits, and an earlier layout with the same figures passed the full claim in 10 s. Its reference holds no x, z or undriven finding, because the producer index is written under one enable with a two-way data select.
 - ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, on its 720 output bits. The routed write manager of the current RTL, laid out again with the same figures, passes in 4 s with its synthesis, and an earlier layout with the same figures passed the full claim in 6 s. Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the write data skid buffer (``u_w_skid``), at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
 - ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The routed read manager of the current RTL, laid out again with the same figures, passes in about 5 s with its synthesis, and an earlier layout with the same figures passed the full claim in 7 s. Its reference holds unknown constants of the same form, never loaded, in the request split registers (``split_valid``, ``split_addr``, ``split_beats`` and bits 5:0 of ``split_route``) and in ``id_code`` and ``id_detail`` of each of the 16 IDs.
-- ``EQ_UNIT=kt_precoder_flat``, with the same reset, on its 540 output bits and the 5,892 pins of its 166 RAM macros. The routed precoder of the current RTL passes in 121 s with its synthesis and ``EQ_GOLDEN_X=dont_care``, and in 110 s with the full claim. Its reference holds the finding ``x Const``, whose cells were not located further. On the earlier RTL the reference read an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM, and the routed precoder passed with the full claim in 208 s.
+- ``EQ_UNIT=kt_precoder_flat``, the precoder with its two taps, with the same reset, on its 3,589 output bits and the 15,684 pins of its 234 RAM macros. The routed unit of the current RTL, with its hold margin, passes in 82 s with its synthesis. Its reference holds only the finding ``x Const``, which comes from flop arrays whose entries are written part by part under one index: the fields of ``slot_info`` and the shifts of ``slot_shift`` in ``kt_precoder`` and the two fields of ``key_queue`` in the channel tap. Every part of such an entry is written in the same cycle, so no unknown value is stored, and a copy of the sources with whole-entry writes gives a reference without the finding. The precoder without its taps passed the full claim in 110 s on the routed netlist of the current RTL, and on the earlier RTL its reference read an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM.
+- ``EQ_UNIT=kt_fetch_flat``, with the same reset, on its 3,335 output bits. The routed fetch unit passes in 4 s with its synthesis. Its reference holds unknown constants (finding ``x Const``) of the two-way form of the DMA managers, as the default of the selects by ``start`` and ``tile_end`` that load ``tiles_left``, ``tile_index``, ``tile_last``, ``chn_tile_addr`` and ``smp_tile_addr`` in the tile fetch, which are loaded only when one of the two is set.
 
-With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL, laid out with the skew limit, passes in 31 s with its synthesis (668 output bits, 4,576 pins of its 56 macros), where its layout without the limit had passed in 27 s and in 25 s with the full claim, the routed scheduler of the current RTL in 41 s with its synthesis (3,613 output bits, 29,708 pins of its 210 macros) and in 50 s with the full claim, the routed ingress of the current RTL, laid out again with the same figures, with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 90 s with its synthesis (an earlier layout with the same figures passed the full claim in 98 s), and the routed Cholesky core of the current RTL in 3.4 minutes with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``) and in 3.3 minutes with the full claim. The Cholesky core's reference holds the findings ``x Const`` and ``x Index``, which were not followed further. The ingress's unknown constants (``x Const``) are the defaults of two-way selects that are never loaded, in ``chan_head``, ``err.valid``, the 36 entries of ``stats`` and ``block``, ``running`` and ``step`` of the stream. Its finding ``x Index`` lies at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, where the reference reads the three-slot arrays unpadded and gets x at slot 3, while the RTL reads their zero-padded copies there. The slot number comes from a search of slots 0 to 2 and can never be 3. The packer's 27 unknown constants (finding ``x Const``) are the defaults of two-way selects that are never loaded, in ``quad_q``, ``quad_base_q``, ``symbol_q``, ``symbol_base_q``, ``sc_q``, ``sc_word_q``, ``rb_q``, ``rb_base_q``, ``rb_left_q`` and ``group_last_q`` of the fill, ``layer_q``, ``layer_addr_q``, ``symbol_q``, ``word_q``, ``scratch_addr_q`` and ``sc_offset_q`` of the drain, ``sc_q``, ``entry_q``, ``totals_q``, ``addr_q``, ``scale_run_q`` and ``scale_layer_q`` of the statistics writer, ``skid_valid`` and ``out_data`` of the fill's and the statistics writer's skid buffers, and ``req_q_valid``. On the earlier RTL, whose gather banks could be read past their end, the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner. The scheduler's reference on the current RTL (``make equiv-ref EQ_UNIT=kt_bp_sched_flat``) holds no x, z or undriven finding, and its ``out/ref.v`` has no unknown constant and no shift-read that can pass the end of its word. The routed Gram array of the current RTL at 64 lanes passes with ``EQ_GOLDEN_X=dont_care`` in 243 s and with the full claim in 329 s (1,155 output bits, 2,880 pins of its 20 macros). Its reference (``make equiv-ref EQ_UNIT=kt_gram_flat``, which takes ``Lanes=64``) holds ``x Const`` as the default input of the two-way selects of ``kind`` (``kt_gram.sv`` line 121) and ``u_rows.position`` (``kt_gram_rows.sv`` lines 159 to 169), whose enables are set only with one of the two selects or with a reset or start that overrides them, ``x MemRead`` in the read of the six-entry row queue (``u_rows.u_queue``) at read pointers 6 and 7, and ``x Index`` in the reads of ``y_store`` past its 12 symbols in each of the 64 lanes (``kt_gram_array.sv`` line 147), where the bound tests of ``kt_fifo.sv`` line 69 and ``kt_gram_array.sv`` line 146 give zero, so none of its unknown values is ever loaded. The routed transform pass of the current RTL, with its IDFT and no black boxes beyond its 283 RAM macros, passes in the same way in 241 s with its synthesis (452 output bits, 21,678 macro pins), and with the full claim in 205 s. Its reference holds the findings ``x Index`` and ``x Const``, which have not been traced either. Each of these runs names the unit in ``EQ_UNIT`` with ``EQ_RESET="rst_n: 0"``.
+With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL, laid out with the skew limit, passes in 31 s with its synthesis (668 output bits, 4,576 pins of its 56 macros), where its layout without the limit had passed in 27 s and in 25 s with the full claim, the routed scheduler of the current RTL in 41 s with its synthesis (3,613 output bits, 29,708 pins of its 210 macros) and in 50 s with the full claim, the routed ingress of the current RTL, laid out again with the same figures, with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 90 s with its synthesis (an earlier layout with the same figures passed the full claim in 98 s), and the routed Cholesky core of the current RTL in 3.4 minutes with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``) and in 3.3 minutes with the full claim. The Cholesky core's reference holds the findings ``x Const`` and ``x Index``, which were not followed further. The ingress's unknown constants (``x Const``) are the defaults of two-way selects that are never loaded, in ``chan_head``, ``err.valid``, the 36 entries of ``stats`` and ``block``, ``running`` and ``step`` of the stream. Its finding ``x Index`` lies at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, where the reference reads the three-slot arrays unpadded and gets x at slot 3, while the RTL reads their zero-padded copies there. The slot number comes from a search of slots 0 to 2 and can never be 3. The packer's 27 unknown constants (finding ``x Const``) are the defaults of two-way selects that are never loaded, in ``quad_q``, ``quad_base_q``, ``symbol_q``, ``symbol_base_q``, ``sc_q``, ``sc_word_q``, ``rb_q``, ``rb_base_q``, ``rb_left_q`` and ``group_last_q`` of the fill, ``layer_q``, ``layer_addr_q``, ``symbol_q``, ``word_q``, ``scratch_addr_q`` and ``sc_offset_q`` of the drain, ``sc_q``, ``entry_q``, ``totals_q``, ``addr_q``, ``scale_run_q`` and ``scale_layer_q`` of the statistics writer, ``skid_valid`` and ``out_data`` of the fill's and the statistics writer's skid buffers, and ``req_q_valid``. On the earlier RTL, whose gather banks could be read past their end, the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner. The scheduler's reference on the current RTL (``make equiv-ref EQ_UNIT=kt_bp_sched_flat``) holds no x, z or undriven finding, and its ``out/ref.v`` has no unknown constant and no shift-read that can pass the end of its word. The routed Gram array of the current RTL at 64 lanes passes with ``EQ_GOLDEN_X=dont_care`` in 243 s and with the full claim in 329 s (1,155 output bits, 2,880 pins of its 20 macros). Its reference (``make equiv-ref EQ_UNIT=kt_gram_flat``, which takes ``Lanes=64``) holds ``x Const`` as the default input of the two-way selects of ``kind`` (``kt_gram.sv`` line 121) and ``u_rows.position`` (``kt_gram_rows.sv`` lines 159 to 169), whose enables are set only with one of the two selects or with a reset or start that overrides them, ``x MemRead`` in the read of the six-entry row queue (``u_rows.u_queue``) at read pointers 6 and 7, and ``x Index`` in the reads of ``y_store`` past its 12 symbols in each of the 64 lanes (``kt_gram_array.sv`` line 147), where the bound tests of ``kt_fifo.sv`` line 69 and ``kt_gram_array.sv`` line 146 give zero, so none of its unknown values is ever loaded. The routed transform pass of the current RTL, with its IDFT, the demapper input mux and no black boxes beyond its 283 RAM macros, passes in the same way in 201 s with its synthesis (453 output bits, 21,678 macro pins). Without the mux it also passed the full claim, in 205 s. Its reference holds unknown constants (finding ``x Const``) only as the defaults of selects that are loaded when one of their conditions holds, in the scratch reader (``req_state``, ``req_symbol``, ``row_addr``, ``chunk_addr``, ``beats_left``, ``point``, ``word`` and ``rd_active``) and in the pass control (``active``), and the finding ``x Index`` marks the collector's read of ``sums[{tap_group, k}]``, whose four-bit index cannot pass the 16 entries. Each of these runs names the unit in ``EQ_UNIT`` with ``EQ_RESET="rst_n: 0"``.
 
 The reference of the small-matrix engine (``make equiv-ref EQ_UNIT=kt_sme_flat``, 0.5 s and 114 MB) holds ``x Const`` only as the default input of the selects of 11 control registers that the case on the state writes in some of its arms alone (``pass_row`` and ``wait_count`` at ``kt_sme_step_load.sv`` line 394, ``term``, ``pass_row``, ``pass_wait``, ``comp_layers``, ``comp_terms`` and ``group`` at ``kt_sme_step_seq.sv`` line 134, and ``feed``, ``stored`` and ``norm_issued`` at ``kt_sme_step_init.sv`` line 569), whose enables are set only in those arms, and its ``x Index`` has no unknown value behind it, because it comes from the reads of ``param_x_shift``, ``param_mu``, ``param_scale`` and ``param_shift`` (``kt_sme.sv`` lines 426 and 512 to 514), which the reference builds as shifts over the rows that each index can reach, and none of these shifts can pass the end of its word.
 

@@ -31,17 +31,16 @@ The unit layouts, their equivalence proofs and the synthesis runs of the units a
 
 Layout:
 
-- The full design has not been laid out. Each unit is laid out alone (``make pnr PNR_UNITS=<unit>``). On the RTL of this release twelve units route with no rule error and no negative setup or hold slack at either corner: the whole demapper, the demapper lane, the Cholesky core, the packer, both DMA managers, the registers with the job queue, the scheduler, the precoder, the ingress, the Gram array at 64 lanes and the transform pass with its IDFT.
-- The IDFT alone (``kt_idft_flat``) has not been laid out on this RTL. It is laid out inside the transform pass.
-- Several modules of the default build sit in no laid-out unit: the Cholesky engine around its core (``kt_chol``), the tile fetch and the two read arbiters, the transform mux and the precoder's two taps.
-- The precoder meets hold at BC by only 3.4 ps (``make pnr PNR_UNITS=kt_precoder_flat``).
-- The scheduler holds 2,121 hold buffers (1.4% of its cells), the transform pass 1,721 (0.5%) and the Gram array 21,367 (2.8%). The whole demapper holds 2,463 (2.1%). The packer holds 1,248 (1.8% of its 68,252 cells) with a skew limit on its tree and a hold margin of 25 ps, against 15,084 (18%) without the limit and with a margin of 40 ps. The write manager holds 120 (0.8%) and the registers with the job queue 553 (1.9%). The read manager holds 1,290 (6.6%) and the ingress 18,519 (6.4%), 90% of them between a wide read data port and its first register, because their port budgets move by the earliest clock arrival over both corners, which is that of BC, and at WC those inputs meet their registers about 90 and 245 ps later than the budgets assume. Budgets per corner have not been tried on these two. These six counts come from the repair logs of ``make pnr PNR_UNITS=<unit> JOBS=3``. The hold buffers of the demapper lane, the Cholesky core and the precoder were not counted before their flow databases were deleted. The scheduler and the transform pass count their port budgets per corner, and without that their hold repairs inserted 21,880 and 19,342 buffers (12.8% and 5.1% of their cells), against 45,043 and 29,792 on the earlier RTL without a skew limit on the tree.
+- The full design has not been laid out. Each unit is laid out alone (``make pnr PNR_UNITS=<unit>``). On the RTL of this release fourteen units route with no rule error and no negative setup or hold slack at either corner: the whole demapper, the demapper lane, the Cholesky core, the packer, both DMA managers, the registers with the job queue, the scheduler, the precoder with its two taps, the ingress, the Gram array at 64 lanes, the transform pass with its IDFT and input mux, the tile fetch with both read arbiters, and the small-matrix engine.
+- The Cholesky engine around its core (``kt_chol`` with its completion queue) sits in no laid-out unit. Every other module of the default build is in a unit of ``PNR_UNITS``, and two instances are laid out only at other parameters: the channel read manager (``u_dma_chn``, 512-bit data) is laid out as the 1,024-bit sample manager, and the Gram array at 64 lanes.
+- The scheduler holds 2,121 hold buffers (1.4% of its cells), the transform pass with its input mux 2,730 (0.8%) and the Gram array 21,367 (2.8%). The whole demapper holds 2,463 (2.1%), the precoder with its taps 4,655 (2.5%, with a hold margin of 20 ps), the small-matrix engine 1,828 (0.16%, with a hold margin of 25 ps) and the fetch unit one. The packer holds 1,248 (1.8% of its 68,252 cells) with a skew limit on its tree and a hold margin of 25 ps, against 15,084 (18%) without the limit and with a margin of 40 ps. The write manager holds 120 (0.8%) and the registers with the job queue 553 (1.9%). The read manager holds 1,290 (6.6%) and the ingress 18,519 (6.4%), 90% of them between a wide read data port and its first register, because their port budgets move by the earliest clock arrival over both corners, which is that of BC, and at WC those inputs meet their registers about 90 and 245 ps later than the budgets assume. Budgets per corner have not been tried on these two. These six counts come from the repair logs of ``make pnr PNR_UNITS=<unit> JOBS=3``. The hold buffers of the demapper lane and the Cholesky core were not counted before their flow databases were deleted. The scheduler and the transform pass count their port budgets per corner, and without that their hold repairs inserted 21,880 and 19,342 buffers (12.8% and 5.1% of their cells), against 45,043 and 29,792 on the earlier RTL without a skew limit on the tree. The precoder with its taps, laid out without a skew limit and with one port budget over both corners, had 23,169 (11.4%).
 - The port timing of the unit layouts assumes that every neighbouring unit sees the same clock insertion delay as the unit itself. The input hold and output setup checks are pessimistic, and the input setup check is optimistic by the spread of the insertion delay.
 
 Equivalence:
 
 - Every routed netlist of this RTL (``doc/design.rst``, section "Equivalence of the routed units") is proved equal to its RTL wherever the RTL is defined (``EQ_GOLDEN_X=dont_care``). The full claim, in which the netlist must agree whatever value an unknown of the reference holds, is not part of the sign-off, and ``doc/design.rst`` names the layouts that also passed it.
-- The references still hold unknown values that have not been traced to their source: ``x Index`` and ``x Const`` in the transform pass, ``x Const`` and ``x Index`` in the Cholesky core, and ``x Const`` in the precoder. The unknown constants of the ingress, the packer and both DMA managers are the defaults of two-way selects that are never loaded, and the registers with the job queue have none. The ingress's ``x Index`` is the read of slot 3 of its three-slot arrays at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, which the reference takes without the zero padding of the RTL. The slot number there comes from a search of slots 0 to 2 and can never be 3.
+- The Cholesky core's reference holds the findings ``x Const`` and ``x Index``, which have not been traced to their source.
+- The unknown constants of the ingress, the packer, both DMA managers, the fetch unit and the transform pass are the defaults of selects that are never loaded, and the registers with the job queue have none. The precoder's come from flop-array entries that are written part by part but always whole. The ingress's ``x Index`` is the read of slot 3 of its three-slot arrays at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, which the reference takes without the zero padding of the RTL, and the slot number there comes from a search of slots 0 to 2 and can never be 3. The transform pass's ``x Index`` marks a read whose four-bit index cannot pass the end of its 16 entries.
 - The traced unknown values of the Gram array, the whole demapper and the small-matrix engine are not storage before its first write or registers without reset. They are defaults of selects that are never loaded and the arms of reads past the end of the Gram array's ``y_store`` and of the flop FIFOs (the demapper's output FIFO and the Gram array's row queue), which the RTL's own bound tests mask. The engine's ``x Index`` has no unknown value behind it. The scheduler's reference holds none (``doc/design.rst``, section "Equivalence of the routed units").
 - The IDFT's four stages, output unit and frame buffers, each synthesized alone on this RTL, are proved equal to their RTL with the full claim (``make equiv EQ_UNIT=kt_idft_stage EQ_F=syn/kt_idft_flat.f EQ_PARAMS=STAGE=n``, and ``EQ_UNIT=kt_idft_out`` and ``EQ_UNIT=kt_idft_banks`` alike), and the IDFT inside the routed transform pass is proved with that unit.
 - The scheduler's feed phase and transform-pass hold are now written under one enable, which removes two unknown constants of its reference. The feed change is proved equal to the earlier RTL by an induction check of Yosys behind a flat wrapper, but the hold change has no completed proof against the earlier RTL, because the check on the whole scheduler ran out of its 30-minute budget. It rests on reasoning and on ``make test-sched`` and ``make test-sched_sme`` printing exactly what they print on the earlier RTL.
@@ -49,11 +48,11 @@ Equivalence:
 Synthesis:
 
 - Five units of the full-size ``make synth`` miss the clock on the unbuffered netlist: the transform pass with the IDFT (-11,529.5 ps), the scheduler (-2,567.2 ps), the precoder's channel tap (-451.1 ps), the small-matrix engine (-49.6 ps) and the precoder (-19.6 ps), each with its worst path from ``make synth-paths``. The first two are set by one inverter that drives 327 and 160 loads unbuffered, the engine and the precoder by ripple chains that the estimate accepts. The routed transform pass, scheduler, small-matrix engine and precoder meet setup on this RTL.
-- The precoder's channel tap misses by 451.1 ps in the full-size netlist, from the read pointer of its RAM FIFO behind one inverter with 70 loads. The taps sit in no laid-out unit, so the path has not been timed with buffers.
+- The precoder's channel tap misses by 451.1 ps in the full-size netlist, from the read pointer of its RAM FIFO behind one inverter with 70 loads. The routed precoder with its taps meets setup with +563.8 ps at WC (``make pnr PNR_UNITS=kt_precoder_flat``).
 - The small-matrix engine synthesized alone misses the clock on its netlist by 149.4 ps (TNS -1,356.7 ps) on 34 endpoints, all in the first product and shift of the gain (``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``). Its estimate meets the clock and its layout meets setup.
 - The packer synthesized alone misses the clock on its netlist by 336.4 ps from its context port and by 211.4 ps from a register, in the context select and the sum of the LLR base (``make synth TOP=kt_pack_flat RTL_F=syn/kt_pack_flat.f`` and ``make synth-paths TOP=kt_pack_flat`` on this RTL). Its estimate (+47 ps) and its layout meet it. In the full-size run the packer meets the clock on its netlist with +188.4 ps.
 - The unit runs of ``make synth`` in ``doc/design.rst`` other than the demapper's and the packer's were taken on the earlier RTL. Several predate even the earlier RTL of the unit layouts. The small-matrix engine row of the unit table was taken on the equalization engine alone, the step engine row behind a wrapper that the shared array has since removed, and the transform pass run on the 21-bit IDFT. The whole IDFT with 23-bit values has been synthesized only inside the full-size run.
-- The precoder taps, which decide on a link's beat in the cycle it is offered and pass the ready of the ingress and scheduler links, have not been synthesized or timed alone. Neither have the operand selection in front of the shared array of the small-matrix engine and the eight-term group sum of the norm. All three are timed only inside the full-size run.
+- The precoder taps, which decide on a link's beat in the cycle it is offered and pass the ready of the ingress and scheduler links, are synthesized and timed only inside the precoder unit, whose layout meets the clock, and in the full-size run. The operand selection in front of the shared array of the small-matrix engine and the eight-term group sum of the norm are timed only inside the engine's layout and the full-size run.
 - The flat synthesis of the top with the Gram array at 64 lanes ran out of memory at 13.3 GB after 18 minutes on the earlier RTL, so ``make netlist`` keeps every module with its own ports. Nothing is optimised across module borders there, and its estimate on this RTL (91 ps short of 3,125 ps, with no path across a border timed) is not that of a flat build.
 
 Netlist simulation:
