@@ -1137,10 +1137,10 @@ Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` 
      - +331.7 / +1,373.0 ps, TNS 0 / 0
      - +38.5 / +12.3 ps, TNS 0 / 0
    * - ``kt_dma_rd_flat`` (1,024-bit data), current RTL
-     - 19,417 (0)
-     - 20,567 nets, 0 open, 0 rule errors
-     - +1,796.2 / +2,123.4 ps, TNS 0 / 0
-     - +32.0 / +30.5 ps, TNS 0 / 0
+     - 18,124 (0)
+     - 19,274 nets, 0 open, 0 rule errors
+     - +1,801.1 / +2,165.0 ps, TNS 0 / 0
+     - +53.7 / +31.7 ps, TNS 0 / 0
    * - ``kt_ctl_flat`` (registers and job queue), current RTL
      - 28,566 (0)
      - 29,319 nets, 0 open, 0 rule errors
@@ -1157,10 +1157,10 @@ Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` 
      - +563.8 / +1,439.5 ps, TNS 0 / 0
      - +31.7 / +13.2 ps, TNS 0 / 0
    * - ``kt_ingress_flat``, current RTL
-     - 290,634 (36)
-     - 301,535 nets, 0 open, 0 rule errors
-     - +1,370.4 / +1,658.5 ps, TNS 0 / 0
-     - +48.2 / +15.3 ps, TNS 0 / 0
+     - 276,900 (36)
+     - 287,801 nets, 0 open, 0 rule errors
+     - +1,323.4 / +1,597.2 ps, TNS 0 / 0
+     - +46.9 / +13.3 ps, TNS 0 / 0
    * - ``kt_gram_flat`` (64 lanes), current RTL
      - 751,204 (20)
      - 793,916 nets, 0 open, 0 rule errors
@@ -1232,7 +1232,7 @@ With the limit the tree reaches its sinks between 395 and 417 ps at WC on the pl
 
 We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners. The small-matrix engine, the scheduler, the transform pass and the precoder count their budgets from the arrival at their earliest register clock pin in each corner instead (``PORT_BUDGET_PER_CORNER=1`` in their files under ``syn/``), because their trees are about 170 to 235 ps slower at WC than at BC and every input would meet its register that much later than its budget assumes.
 
-The two DMA managers, the registers with the job queue and the ingress were laid out again on the current RTL to count their hold buffers (``make pnr PNR_UNITS=<unit> JOBS=3``), and every figure of their rows came out as before. Their port budgets move by the earliest clock arrival over both corners. The table gives the buffers that the repair logs report after the clock tree and after global routing, and the largest groups that ``make hold-trace HOLD_UNIT=<unit>`` finds on the routed netlist.
+The two DMA managers, the registers with the job queue and the ingress were laid out again on the current RTL to count their hold buffers (``make pnr PNR_UNITS=<unit> JOBS=3``), and every figure of their rows came out as before. Their port budgets moved by the earliest clock arrival over both corners. The table gives the buffers that the repair logs report after the clock tree and after global routing, and the largest groups that ``make hold-trace HOLD_UNIT=<unit>`` finds on the routed netlist.
 
 .. list-table::
    :header-rows: 1
@@ -1258,7 +1258,7 @@ The two DMA managers, the registers with the job queue and the ingress were laid
      - 6.4%
      - 11,311 from ``smp_rsp_data`` into ``smp0_data``, 5,414 from ``chn_rsp_data`` into ``chan0_data``
 
-The read manager and the ingress hold more than 5% of their cells in hold buffers, and 90% of them sit between a wide read data port and the register that takes it without logic. The earliest clock arrival over both corners is that of BC (103.9 ps in the read manager, 332.9 ps in the ingress). At WC the tree reaches the registers between 193 and 201 ps and between 578 and 606 ps, so these inputs meet their registers about 90 and 245 ps later than their budgets assume, and the worst hold slack before the repair was -12.6 and -211.1 ps. Budgets per corner, as in the scheduler, would remove that gap, and they have not been tried on these two units.
+The read manager and the ingress hold more than 5% of their cells in hold buffers, and 90% of them sit between a wide read data port and the register that takes it without logic. The earliest clock arrival over both corners is that of BC (103.9 ps in the read manager, 332.9 ps in the ingress). At WC the tree reaches the registers between 193 and 201 ps and between 578 and 606 ps, so these inputs meet their registers about 90 and 245 ps later than their budgets assume, and the worst hold slack before the repair was -12.6 and -211.1 ps. ``syn/kt_dma_rd_flat.mk`` and ``syn/kt_ingress_flat.mk`` therefore count the port budgets per corner, as the scheduler does, and the table of units gives those layouts (``make pnr PNR_UNITS=<unit> JOBS=3``, 57 s and 0.5 GB for the read manager, 6.6 minutes and 4.3 GB for the ingress). The read manager then needs no hold buffer at all, and the ingress holds 4,664 (10 after the tree and 4,654 after global routing), 1.7% of its 276,900 cells. Setup at WC moved from +1,796.2 to +1,801.1 ps and from +1,370.4 to +1,323.4 ps.
 
 Equivalence of the routed units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1269,11 +1269,11 @@ The equivalence check (its target is in ``tools/README.rst``) is run with ``EQ_N
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset. The routed lane of the current RTL passes in 43 s with its synthesis on its 64 output bits, and in 37 s with the full claim. Its reference holds no unknown value.
 - ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles. The routed unit of the current RTL, laid out again with the same figures, passes in 10 s with its synthesis on its 2,741 output bits, and an earlier layout with the same figures passed the full claim in 10 s. Its reference holds no x, z or undriven finding, because the producer index is written under one enable with a two-way data select.
 - ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, on its 720 output bits. The routed write manager of the current RTL, laid out again with the same figures, passes in 4 s with its synthesis, and an earlier layout with the same figures passed the full claim in 6 s. Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the write data skid buffer (``u_w_skid``), at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
-- ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The routed read manager of the current RTL, laid out again with the same figures, passes in about 5 s with its synthesis, and an earlier layout with the same figures passed the full claim in 7 s. Its reference holds unknown constants of the same form, never loaded, in the request split registers (``split_valid``, ``split_addr``, ``split_beats`` and bits 5:0 of ``split_route``) and in ``id_code`` and ``id_detail`` of each of the 16 IDs.
+- ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The routed read manager of the current RTL, with its port budgets per corner, passes in 5 s with its synthesis. A layout with one budget over both corners passed the full claim in 7 s. Its reference holds unknown constants of the same form, never loaded, in the request split registers (``split_valid``, ``split_addr``, ``split_beats`` and bits 5:0 of ``split_route``) and in ``id_code`` and ``id_detail`` of each of the 16 IDs.
 - ``EQ_UNIT=kt_precoder_flat``, the precoder with its two taps, with the same reset, on its 3,589 output bits and the 15,684 pins of its 234 RAM macros. The routed unit of the current RTL, with its hold margin, passes in 82 s with its synthesis. Its reference holds only the finding ``x Const``, which comes from flop arrays whose entries are written part by part under one index: the fields of ``slot_info`` and the shifts of ``slot_shift`` in ``kt_precoder`` and the two fields of ``key_queue`` in the channel tap. Every part of such an entry is written in the same cycle, so no unknown value is stored, and a copy of the sources with whole-entry writes gives a reference without the finding. The precoder without its taps passed the full claim in 110 s on the routed netlist of the current RTL, and on the earlier RTL its reference read an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM.
 - ``EQ_UNIT=kt_fetch_flat``, with the same reset, on its 3,335 output bits. The routed fetch unit passes in 4 s with its synthesis. Its reference holds unknown constants (finding ``x Const``) of the two-way form of the DMA managers, as the default of the selects by ``start`` and ``tile_end`` that load ``tiles_left``, ``tile_index``, ``tile_last``, ``chn_tile_addr`` and ``smp_tile_addr`` in the tile fetch, which are loaded only when one of the two is set.
 
-With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL, laid out with the skew limit, passes in 31 s with its synthesis (668 output bits, 4,576 pins of its 56 macros), where its layout without the limit had passed in 27 s and in 25 s with the full claim, the routed scheduler of the current RTL in 41 s with its synthesis (3,613 output bits, 29,708 pins of its 210 macros) and in 50 s with the full claim, the routed ingress of the current RTL, laid out again with the same figures, with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 90 s with its synthesis (an earlier layout with the same figures passed the full claim in 98 s), and the routed Cholesky core of the current RTL in 3.4 minutes with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``) and in 3.3 minutes with the full claim. The Cholesky core's reference holds the findings ``x Const`` and ``x Index``, which were not followed further. The ingress's unknown constants (``x Const``) are the defaults of two-way selects that are never loaded, in ``chan_head``, ``err.valid``, the 36 entries of ``stats`` and ``block``, ``running`` and ``step`` of the stream. Its finding ``x Index`` lies at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, where the reference reads the three-slot arrays unpadded and gets x at slot 3, while the RTL reads their zero-padded copies there. The slot number comes from a search of slots 0 to 2 and can never be 3. The packer's 27 unknown constants (finding ``x Const``) are the defaults of two-way selects that are never loaded, in ``quad_q``, ``quad_base_q``, ``symbol_q``, ``symbol_base_q``, ``sc_q``, ``sc_word_q``, ``rb_q``, ``rb_base_q``, ``rb_left_q`` and ``group_last_q`` of the fill, ``layer_q``, ``layer_addr_q``, ``symbol_q``, ``word_q``, ``scratch_addr_q`` and ``sc_offset_q`` of the drain, ``sc_q``, ``entry_q``, ``totals_q``, ``addr_q``, ``scale_run_q`` and ``scale_layer_q`` of the statistics writer, ``skid_valid`` and ``out_data`` of the fill's and the statistics writer's skid buffers, and ``req_q_valid``. On the earlier RTL, whose gather banks could be read past their end, the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner. The scheduler's reference on the current RTL (``make equiv-ref EQ_UNIT=kt_bp_sched_flat``) holds no x, z or undriven finding, and its ``out/ref.v`` has no unknown constant and no shift-read that can pass the end of its word. The routed Gram array of the current RTL at 64 lanes passes with ``EQ_GOLDEN_X=dont_care`` in 243 s and with the full claim in 329 s (1,155 output bits, 2,880 pins of its 20 macros). Its reference (``make equiv-ref EQ_UNIT=kt_gram_flat``, which takes ``Lanes=64``) holds ``x Const`` as the default input of the two-way selects of ``kind`` (``kt_gram.sv`` line 121) and ``u_rows.position`` (``kt_gram_rows.sv`` lines 159 to 169), whose enables are set only with one of the two selects or with a reset or start that overrides them, ``x MemRead`` in the read of the six-entry row queue (``u_rows.u_queue``) at read pointers 6 and 7, and ``x Index`` in the reads of ``y_store`` past its 12 symbols in each of the 64 lanes (``kt_gram_array.sv`` line 147), where the bound tests of ``kt_fifo.sv`` line 69 and ``kt_gram_array.sv`` line 146 give zero, so none of its unknown values is ever loaded. The routed transform pass of the current RTL, with its IDFT, the demapper input mux and no black boxes beyond its 283 RAM macros, passes in the same way in 201 s with its synthesis (453 output bits, 21,678 macro pins). Without the mux it also passed the full claim, in 205 s. Its reference holds unknown constants (finding ``x Const``) only as the defaults of selects that are loaded when one of their conditions holds, in the scratch reader (``req_state``, ``req_symbol``, ``row_addr``, ``chunk_addr``, ``beats_left``, ``point``, ``word`` and ``rd_active``) and in the pass control (``active``), and the finding ``x Index`` marks the collector's read of ``sums[{tap_group, k}]``, whose four-bit index cannot pass the 16 entries. Each of these runs names the unit in ``EQ_UNIT`` with ``EQ_RESET="rst_n: 0"``.
+With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL, laid out with the skew limit, passes in 31 s with its synthesis (668 output bits, 4,576 pins of its 56 macros), where its layout without the limit had passed in 27 s and in 25 s with the full claim, the routed scheduler of the current RTL in 41 s with its synthesis (3,613 output bits, 29,708 pins of its 210 macros) and in 50 s with the full claim, the routed ingress of the current RTL, with its port budgets per corner, with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 62 s (87 s with its synthesis, 5.0 GB), where a layout with one budget over both corners had passed the full claim in 98 s, and the routed Cholesky core of the current RTL in 3.4 minutes with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``) and in 3.3 minutes with the full claim. The Cholesky core's reference holds the findings ``x Const`` and ``x Index``, which were not followed further. The ingress's unknown constants (``x Const``) are the defaults of two-way selects that are never loaded, in ``chan_head``, ``err.valid``, the 36 entries of ``stats`` and ``block``, ``running`` and ``step`` of the stream. Its finding ``x Index`` lies at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, where the reference reads the three-slot arrays unpadded and gets x at slot 3, while the RTL reads their zero-padded copies there. The slot number comes from a search of slots 0 to 2 and can never be 3. The packer's 27 unknown constants (finding ``x Const``) are the defaults of two-way selects that are never loaded, in ``quad_q``, ``quad_base_q``, ``symbol_q``, ``symbol_base_q``, ``sc_q``, ``sc_word_q``, ``rb_q``, ``rb_base_q``, ``rb_left_q`` and ``group_last_q`` of the fill, ``layer_q``, ``layer_addr_q``, ``symbol_q``, ``word_q``, ``scratch_addr_q`` and ``sc_offset_q`` of the drain, ``sc_q``, ``entry_q``, ``totals_q``, ``addr_q``, ``scale_run_q`` and ``scale_layer_q`` of the statistics writer, ``skid_valid`` and ``out_data`` of the fill's and the statistics writer's skid buffers, and ``req_q_valid``. On the earlier RTL, whose gather banks could be read past their end, the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner. The scheduler's reference on the current RTL (``make equiv-ref EQ_UNIT=kt_bp_sched_flat``) holds no x, z or undriven finding, and its ``out/ref.v`` has no unknown constant and no shift-read that can pass the end of its word. The routed Gram array of the current RTL at 64 lanes passes with ``EQ_GOLDEN_X=dont_care`` in 243 s and with the full claim in 329 s (1,155 output bits, 2,880 pins of its 20 macros). Its reference (``make equiv-ref EQ_UNIT=kt_gram_flat``, which takes ``Lanes=64``) holds ``x Const`` as the default input of the two-way selects of ``kind`` (``kt_gram.sv`` line 121) and ``u_rows.position`` (``kt_gram_rows.sv`` lines 159 to 169), whose enables are set only with one of the two selects or with a reset or start that overrides them, ``x MemRead`` in the read of the six-entry row queue (``u_rows.u_queue``) at read pointers 6 and 7, and ``x Index`` in the reads of ``y_store`` past its 12 symbols in each of the 64 lanes (``kt_gram_array.sv`` line 147), where the bound tests of ``kt_fifo.sv`` line 69 and ``kt_gram_array.sv`` line 146 give zero, so none of its unknown values is ever loaded. The routed transform pass of the current RTL, with its IDFT, the demapper input mux and no black boxes beyond its 283 RAM macros, passes in the same way in 201 s with its synthesis (453 output bits, 21,678 macro pins). Without the mux it also passed the full claim, in 205 s. Its reference holds unknown constants (finding ``x Const``) only as the defaults of selects that are loaded when one of their conditions holds, in the scratch reader (``req_state``, ``req_symbol``, ``row_addr``, ``chunk_addr``, ``beats_left``, ``point``, ``word`` and ``rd_active``) and in the pass control (``active``), and the finding ``x Index`` marks the collector's read of ``sums[{tap_group, k}]``, whose four-bit index cannot pass the 16 entries. Each of these runs names the unit in ``EQ_UNIT`` with ``EQ_RESET="rst_n: 0"``.
 
 The reference of the small-matrix engine (``make equiv-ref EQ_UNIT=kt_sme_flat``, 0.5 s and 114 MB) holds ``x Const`` only as the default input of the selects of 11 control registers that the case on the state writes in some of its arms alone (``pass_row`` and ``wait_count`` at ``kt_sme_step_load.sv`` line 394, ``term``, ``pass_row``, ``pass_wait``, ``comp_layers``, ``comp_terms`` and ``group`` at ``kt_sme_step_seq.sv`` line 134, and ``feed``, ``stored`` and ``norm_issued`` at ``kt_sme_step_init.sv`` line 569), whose enables are set only in those arms, and its ``x Index`` has no unknown value behind it, because it comes from the reads of ``param_x_shift``, ``param_mu``, ``param_scale`` and ``param_shift`` (``kt_sme.sv`` lines 426 and 512 to 514), which the reference builds as shifts over the rows that each index can reach, and none of these shifts can pass the end of its word.
 
