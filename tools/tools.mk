@@ -127,18 +127,59 @@ synth-paths:
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 	$(if $(PNR_UNITS),,$(error PNR_UNITS names no unit))
 
-pnr-%:
-	@rm -rf $(BUILD_DIR)/pnr/$*
+# HARD MACROS
+# A unit of PNR_ABSTRACTS also gets the abstract of its routed layout, a LEF
+# and a Liberty model for each corner, which is copied to ABSTRACT_DIR/<unit>
+# so that the flow database can be deleted. A unit that holds others as hard
+# macros names them in PNR_MACROS_<unit>. Its synthesis keeps them as black
+# boxes and reads their slow-corner models, so that the boxes are written as
+# cells without parameters, and its layout needs their abstracts first: the
+# layout of the macro when it is in PNR_UNITS as well, else its abstract.
+PNR_ABSTRACTS  ?=
+ABSTRACT_DIR   ?= $(BUILD_ABS)/abstract
+ABSTRACT_CORNERS := WC BC
+abstract_files  = $(ABSTRACT_DIR)/$(1)/$(1).lef $(foreach corner,$(ABSTRACT_CORNERS),$(ABSTRACT_DIR)/$(1)/$(1)_$(corner).lib)
+pnr_macro_args  = $(foreach macro,$(PNR_MACROS_$(1)),--blackbox $(macro) --lib $(ABSTRACT_DIR)/$(macro)/$(macro)_WC.lib)
+pnr_macro_needs = $(foreach macro,$(PNR_MACROS_$(1)),$(if $(filter $(macro),$(PNR_UNITS)),pnr-$(macro),$(ABSTRACT_DIR)/$(macro)/$(macro).lef))
+
+flow_make = MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
+  DESIGN_NAME=$(1) WORK_HOME=$(BUILD_ABS)/pnr/$(1) FLOW_HOME=$(FLOW_HOME) \
+  SYNTH_NETLIST_FILES=$(BUILD_ABS)/pnr/$(1)/netlist/$(1).v ABSTRACT_DIR=$(ABSTRACT_DIR) \
+  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(JOBS)
+
+$(ABSTRACT_DIR)/%.lef:
+	$(if $(filter $(notdir $*),$(PNR_ABSTRACTS)),,$(error $(notdir $*) is not in PNR_ABSTRACTS))
+	@$(MAKE) --no-print-directory pnr-$(notdir $*)
+
+.SECONDEXPANSION:
+pnr-%: $$(call pnr_macro_needs,$$*)
+	@rm -rf $(BUILD_DIR)/pnr/$* $(if $(filter $*,$(PNR_ABSTRACTS)),$(ABSTRACT_DIR)/$*)
 	@mkdir -p $(BUILD_DIR)/pnr/$*/netlist
-	@$(call gatesyn_run,$(BUILD_DIR)/pnr/$*/netlist/$*,$*,$(call pnr_list,$*),$(PNR_PARAMS_$*))
+	@$(call gatesyn_run,$(BUILD_DIR)/pnr/$*/netlist/$*,$*,$(call pnr_list,$*),$(PNR_PARAMS_$*),$(call pnr_macro_args,$*))
 	@test -x "$(LAYPNR)" || { echo "router not found"; exit 1; }
-	MAKEFLAGS= $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) \
-	  DESIGN_NAME=$* WORK_HOME=$(BUILD_ABS)/pnr/$* FLOW_HOME=$(FLOW_HOME) \
-	  SYNTH_NETLIST_FILES=$(BUILD_ABS)/pnr/$*/netlist/$*.v \
-	  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(JOBS) > $(BUILD_DIR)/pnr/$*/flow.log 2>&1 || \
+	$(call flow_make,$*) > $(BUILD_DIR)/pnr/$*/flow.log 2>&1 || \
 	  { tail -30 $(BUILD_DIR)/pnr/$*/flow.log; exit 1; }
 	@python3 $(TOOLS_DIR)/pnr_summary.py $(BUILD_DIR)/pnr/$* $* > $(BUILD_DIR)/pnr/$*/summary.txt; \
 	  status=$$?; cat $(BUILD_DIR)/pnr/$*/summary.txt; exit $$status
+	$(if $(filter $*,$(PNR_ABSTRACTS)),@$(MAKE) --no-print-directory abstract-$*)
+
+# The abstract is written from the routed database of the last layout. The
+# flow's target generate_abstract would first rerun the flow from synthesis,
+# because its own rules take the netlist as new, so its recipe is run alone.
+# The models of both corners name their library after the cell, and the timer
+# warns of a library read twice, so each gets the name of its corner.
+abstract-%:
+	@test -f $(BUILD_DIR)/pnr/$*/results/asap7/$*/base/6_final.odb || { echo "no routed layout of $*"; exit 1; }
+	$(call flow_make,$*) do-generate_abstract > $(BUILD_DIR)/pnr/$*/abstract.log 2>&1 || \
+	  { tail -30 $(BUILD_DIR)/pnr/$*/abstract.log; exit 1; }
+	@mkdir -p $(ABSTRACT_DIR)/$*
+	@cp $(BUILD_DIR)/pnr/$*/results/asap7/$*/base/$*.lef $(ABSTRACT_DIR)/$*/
+	@for corner in $(ABSTRACT_CORNERS); do \
+	  sed '0,/^library *($*)/s//library ($*_'$$corner')/' $(BUILD_DIR)/pnr/$*/results/asap7/$*/base/$*_$$corner.lib \
+	    > $(ABSTRACT_DIR)/$*/$*_$$corner.lib; \
+	  grep -q "^library ($*_$$corner)" $(ABSTRACT_DIR)/$*/$*_$$corner.lib || { echo "no library line in the $$corner model"; exit 1; }; \
+	done
+	@ls -l $(call abstract_files,$*)
 
 # SIMULATION
 # fourstate_run compiles and runs a testbench at once, with the arguments of tb_run in the Makefile.
