@@ -115,10 +115,15 @@ PARAMS :=
 # Each unit is laid out alone, from syn/<unit>.f where there is one. The Gram
 # array is laid out at 64 lanes, and the Cholesky core with the three contexts
 # of the full design.
-PNR_UNITS ?= kt_demap_flat kt_bp_sched_flat kt_gram_flat kt_sme_flat kt_chol_core kt_pack_flat \
+PNR_UNITS ?= kt_demap_flat kt_bp_sched_flat kt_gram_flat kt_sme_flat kt_chol_core kt_chol_flat kt_pack_flat \
              kt_dma_rd_flat kt_dma_wr_flat kt_ctl_flat kt_precoder_flat kt_ingress_flat kt_idft_flat \
              kt_dfts_pass_flat
 PNR_PARAMS_kt_gram_flat := Lanes=64
 PNR_PARAMS_kt_chol_core := Contexts=3
+
+# The whole Cholesky engine holds its five cores as hard macros, from the
+# abstract of the core's own layout.
+PNR_ABSTRACTS          := kt_chol_core
+PNR_MACROS_kt_chol_flat := kt_chol_core
 
 include tools/tools.mk

@@ -1,0 +1,25 @@
+# SUPPLY NETS
+add_global_connection -net {VDD} -inst_pattern {.*} -pin_pattern {^VDD$} -power
+add_global_connection -net {VSS} -inst_pattern {.*} -pin_pattern {^VSS$} -ground
+global_connect
+set_voltage_domain -name {CORE} -power {VDD} -ground {VSS}
+
+# STANDARD CELL GRID
+# The rails and the M5 and M6 straps are those of the platform's own grid.
+# M7 straps run over the whole die, also over the hard macros, whose layouts
+# stop at M6.
+define_pdn_grid -name {top} -voltage_domains {CORE} -pins {M7}
+add_pdn_stripe -grid {top} -layer {M1} -width {0.018} -pitch {0.54} -offset {0} -followpins
+add_pdn_stripe -grid {top} -layer {M2} -width {0.018} -pitch {0.54} -offset {0} -followpins
+add_pdn_stripe -grid {top} -layer {M5} -width {0.12} -spacing {0.072} -pitch {5.4} -offset {0.300}
+add_pdn_stripe -grid {top} -layer {M6} -width {0.288} -spacing {0.096} -pitch {5.4} -offset {0.513}
+add_pdn_stripe -grid {top} -layer {M7} -width {0.288} -spacing {0.096} -pitch {10.8} -offset {2.0}
+add_pdn_connect -grid {top} -layers {M1 M2}
+add_pdn_connect -grid {top} -layers {M2 M5}
+add_pdn_connect -grid {top} -layers {M5 M6}
+add_pdn_connect -grid {top} -layers {M6 M7}
+
+# HARD MACROS
+# The M7 straps take the M6 supply pins of every block below them.
+define_pdn_grid -name {blocks} -voltage_domains {CORE} -macro -default -halo {2.0 2.0 2.0 2.0}
+add_pdn_connect -grid {blocks} -layers {M6 M7}
