@@ -33,7 +33,12 @@ EQ_RESET   ?=
 EQ_BUDGET  ?= 3600
 EQ_GOLDEN_X ?= free
 EQ_BOXES   ?=
-eq_box_args = $(if $(EQ_BOXES),$(addprefix --blackbox ,$(EQ_BOXES)) --boxes-by-parameters)
+# Boxes that are hard macros of the unit (PNR_MACROS_<unit>) keep the plain
+# name of their cell, as in the layout, and the synthesis reads their models
+# as the layout's does. Other boxes get a name for each set of parameters.
+eq_macros     = $(filter $(PNR_MACROS_$(EQ_UNIT)),$(EQ_BOXES))
+eq_box_args   = $(if $(EQ_BOXES),$(addprefix --blackbox ,$(EQ_BOXES)) $(if $(eq_macros),,--boxes-by-parameters))
+eq_synth_args = $(eq_box_args) $(foreach macro,$(eq_macros),--lib $(ABSTRACT_DIR)/$(macro)/$(macro)_WC.lib)
 
 
 # LIBRARIES
@@ -229,9 +234,10 @@ EQ_DIR = $(BUILD_ABS)/equiv/$(EQ_UNIT)
 
 equiv:
 	$(if $(EQ_UNIT),,$(error EQ_UNIT names no unit))
+	$(if $(and $(eq_macros),$(filter-out $(eq_macros),$(EQ_BOXES))),$(error EQ_BOXES mixes hard macros and other boxes))
 	@rm -rf $(EQ_DIR)
 	@mkdir -p $(EQ_DIR)/out
-	@$(call gatesyn_run,$(EQ_DIR)/out/net,$(EQ_UNIT),$(EQ_F),$(EQ_PARAMS),--stages $(EQ_DIR)/out/st $(eq_box_args))
+	@$(call gatesyn_run,$(EQ_DIR)/out/net,$(EQ_UNIT),$(EQ_F),$(EQ_PARAMS),--stages $(EQ_DIR)/out/st $(eq_synth_args))
 	$(if $(EQ_NETLIST),@cp $(EQ_NETLIST) $(EQ_DIR)/out/net.v)
 	@rm -f $(EQ_DIR)/ref.run.json
 	@gatesyn --run-record $(EQ_DIR)/ref.run.json ref --top $(EQ_UNIT) $(addprefix --lib ,$(SYNTH_LIBS)) \
