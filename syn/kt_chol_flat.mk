@@ -11,18 +11,26 @@ export WC_LIB_FILES    += $(CORE_ABSTRACT)/kt_chol_core_WC.lib
 export BC_LIB_FILES    += $(CORE_ABSTRACT)/kt_chol_core_BC.lib
 export GDS_ALLOW_EMPTY  = fake.*|kt_chol_core
 
-# The cores stand in one row of 367 um squares with their A' pins facing the
-# bottom channel, their X pins the top channel and their context pins the
-# channels between them. The top channel is the wider one, because the X rows
-# of all five cores meet there at the response multiplexer.
-export DIE_AREA            = 0 0 2016 560
-export CORE_AREA           = 2 2 2014 558
-export MACRO_ROW_Y         = 84
-export MACRO_PLACEMENT_TCL = $(dir $(SDC_FILE))macro_row.tcl
+# The cores stand in two rows, three above and two below, with the channel
+# between the rows 90 um high. Each core is turned so that its context pins
+# face the middle of the engine, because the completion pick runs from the
+# done flags of every core to the accept input of every core in one cycle.
+# In one row of five the path from the last core to the first missed setup
+# at WC by 320.6 ps.
+export DIE_AREA            = 0 0 1240 920
+export CORE_AREA           = 2 2 1238 918
+export MACRO_PLACEMENT_TCL = $(dir $(SDC_FILE))chol_cores.tcl
+
+# The tree ignores the insertion delay of the cores. The registers inside a
+# core sit from 378 to 858 ps behind its clock pin at WC, and a tree that
+# matched the glue registers to that delay clocked them up to 890 ps later
+# than the cores' clock pins, so that the earliest outputs of the cores
+# missed hold at the glue registers. The hold repair then inserted 63,865
+# buffers.
+export CTS_ARGS = -no_insertion_delay
 
 # Port budgets count from one register's clock pin in each corner, because
-# the tree is balanced against the insertion delay of the cores, which is
-# much longer at WC than at BC.
+# the neighbouring units see the same corner.
 export PORT_BUDGET_PER_CORNER = 1
 
 # The supply grid adds M7 straps, which reach the cores' M6 supply pins.
