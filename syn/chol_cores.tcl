@@ -24,37 +24,34 @@ set size_x [expr {[$master getWidth] / double($dbu)}]
 set size_y [expr {[$master getHeight] / double($dbu)}]
 
 # CHANNELS
-# middle: the channel between the two rows, where the X rows of every core
-# meet; centre: the channel between the two cores left and right of the
-# middle; side: the channel to the fifth core
+# middle: the channel between the two rows; column: the channels between
+# the cores of one row
 set middle 90.0
-set centre 40.0
-set side 30.0
-set width [expr {3 * $size_x + $centre + $side}]
+set column 40.0
+set pitch [expr {$size_x + $column}]
 set height [expr {2 * $size_y + $middle}]
-set x0 [expr {$core_lx + ($core_ux - $core_lx - $width) / 2.0}]
+set centre_x [expr {($core_lx + $core_ux) / 2.0}]
 set y0 [expr {$core_ly + ($core_uy - $core_ly - $height) / 2.0}]
-if { $x0 < $core_lx + 10.0 || $y0 < $core_ly + 10.0 } {
+set x_upper [expr {$centre_x - $size_x / 2.0 - $pitch}]
+set x_lower [expr {$centre_x - $pitch / 2.0 - $size_x / 2.0}]
+if { $x_upper < $core_lx + 10.0 || $y0 < $core_ly + 10.0 } {
   error "the cores do not fit the core area with their channels"
 }
 
 # PLACEMENT
-# The core keeps its context pins at the left end of its bottom edge (R0).
-# The four cores around the centre are mirrored so that these corners meet
-# there, and the fifth stands right of the upper row with its corner on the
-# middle channel. Every core then has its X pins on the middle channel and
-# its A' pins on the outer edge of its row.
-set x_left [expr {$x0}]
-set x_right [expr {$x0 + $size_x + $centre}]
-set x_fifth [expr {$x_right + $size_x + $side}]
-set y_lower [expr {$y0}]
+# The core has its context pins in the middle of its bottom edge, its A'
+# pins along its top edge and its X pins along its left edge (R0). Three
+# cores stand in the upper row in R0 and two in the lower row mirrored in y
+# (MX), so that every context pin faces the middle channel and the A' pins
+# face the top and bottom of the die.
+set y_lower $y0
 set y_upper [expr {$y0 + $size_y + $middle}]
 set slots [list \
-  [list $x_left $y_upper MY] \
-  [list $x_right $y_upper R0] \
-  [list $x_left $y_lower R180] \
-  [list $x_right $y_lower MX] \
-  [list $x_fifth $y_upper R0]]
+  [list [expr {$x_upper}] $y_upper R0] \
+  [list [expr {$x_upper + $pitch}] $y_upper R0] \
+  [list [expr {$x_upper + 2 * $pitch}] $y_upper R0] \
+  [list [expr {$x_lower}] $y_lower MX] \
+  [list [expr {$x_lower + $pitch}] $y_lower MX]]
 
 foreach entry $cores slot $slots {
   lassign $slot x y orient

@@ -11,14 +11,14 @@ export WC_LIB_FILES    += $(CORE_ABSTRACT)/kt_chol_core_WC.lib
 export BC_LIB_FILES    += $(CORE_ABSTRACT)/kt_chol_core_BC.lib
 export GDS_ALLOW_EMPTY  = fake.*|kt_chol_core
 
-# The cores stand in two rows, three above and two below, with the channel
-# between the rows 90 um high. Each core is turned so that its context pins
-# face the middle of the engine, because the completion pick runs from the
-# done flags of every core to the accept input of every core in one cycle.
-# In one row of five the path from the last core to the first missed setup
-# at WC by 320.6 ps.
-export DIE_AREA            = 0 0 1240 920
-export CORE_AREA           = 2 2 1238 918
+# The cores stand in two rows, three above and two below, with a channel of
+# 90 um between the rows and 40 um between the cores of a row. The context
+# pins of every core face the middle channel, because the completion pick
+# runs from the done flags of every core to the accept input of every core
+# in one cycle. In one row of five the path from the last core to the first
+# missed setup at WC by 320.6 ps.
+export DIE_AREA            = 0 0 1250 930
+export CORE_AREA           = 2 2 1248 928
 export MACRO_PLACEMENT_TCL = $(dir $(SDC_FILE))chol_cores.tcl
 
 # The tree ignores the insertion delay of the cores. The registers inside a
