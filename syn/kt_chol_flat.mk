@@ -12,22 +12,27 @@ export BC_LIB_FILES    += $(CORE_ABSTRACT)/kt_chol_core_BC.lib
 export GDS_ALLOW_EMPTY  = fake.*|kt_chol_core
 
 # The cores stand in two rows, three above and two below, with a channel of
-# 90 um between the rows and 40 um between the cores of a row. The context
+# 100 um between the rows and 80 um between the cores of a row. The context
 # pins of every core face the middle channel, because the completion pick
 # runs from the done flags of every core to the accept input of every core
 # in one cycle. In one row of five the path from the last core to the first
-# missed setup at WC by 320.6 ps.
-export DIE_AREA            = 0 0 1250 930
-export CORE_AREA           = 2 2 1248 928
+# missed setup at WC by 320.6 ps. The column channels carry the X rows of the
+# upper cores and the A' rows to the top of the die, and at 40 um global
+# routing overflowed there (3,954 nets across 3,546 tracks).
+export DIE_AREA            = 0 0 1350 940
+export CORE_AREA           = 2 2 1348 938
 export MACRO_PLACEMENT_TCL = $(dir $(SDC_FILE))chol_cores.tcl
 
-# The tree ignores the insertion delay of the cores. The registers inside a
-# core sit from 378 to 858 ps behind its clock pin at WC, and a tree that
-# matched the glue registers to that delay clocked them up to 890 ps later
-# than the cores' clock pins, so that the earliest outputs of the cores
-# missed hold at the glue registers. The hold repair then inserted 63,865
-# buffers.
-export CTS_ARGS = -no_insertion_delay
+# The tree ignores the insertion delay of the cores and is built with a
+# limit on its skew. The registers inside a core sit from 378 to 858 ps
+# behind its clock pin at WC. A tree that matched the glue registers to that
+# delay clocked them up to 890 ps later than the cores' clock pins, so that
+# the earliest outputs of the cores missed hold at the glue registers, and
+# the hold repair inserted 63,865 buffers. Without the delay but also without
+# a limit the tree still reached the glue registers up to 500 ps after the
+# cores' clock pins, and the repair inserted 16,808 buffers after the tree
+# alone.
+export CTS_ARGS = -no_insertion_delay -max_skew 40
 
 # Port budgets count from one register's clock pin in each corner, because
 # the neighbouring units see the same corner.
