@@ -18,9 +18,11 @@ export GDS_ALLOW_EMPTY  = fake.*|kt_chol_core
 # in one cycle. In one row of five the path from the last core to the first
 # missed setup at WC by 320.6 ps. The column channels carry the X rows of the
 # upper cores and the A' rows to the top of the die, and at 40 um global
-# routing overflowed there (3,954 nets across 3,546 tracks).
-export DIE_AREA            = 0 0 1350 940
-export CORE_AREA           = 2 2 1348 938
+# routing overflowed there (3,954 nets across 3,546 tracks). The A' rows
+# then crowded the 51 um above the upper row at the corner of its middle
+# core, so the rows keep about 90 um to the top and bottom of the die.
+export DIE_AREA            = 0 0 1350 1020
+export CORE_AREA           = 2 2 1348 1018
 export MACRO_PLACEMENT_TCL = $(dir $(SDC_FILE))chol_cores.tcl
 
 # The tree ignores the insertion delay of the cores and is built with a
