@@ -25,6 +25,12 @@ export DIE_AREA            = 0 0 1350 1020
 export CORE_AREA           = 2 2 1348 1018
 export MACRO_PLACEMENT_TCL = $(dir $(SDC_FILE))chol_cores.tcl
 
+# Global routing keeps 60% of each layer instead of half. At half it ended
+# with four horizontal and two vertical edges over capacity, all at the X
+# pins along the left edge of the middle upper core, where 560 pins stand on
+# 186 um of M4.
+export ROUTING_LAYER_ADJUSTMENT = 0.4
+
 # The tree ignores the insertion delay of the cores and is built with a
 # limit on its skew. The registers inside a core sit from 378 to 858 ps
 # behind its clock pin at WC. A tree that matched the glue registers to that
