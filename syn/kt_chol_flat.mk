@@ -25,11 +25,17 @@ export DIE_AREA            = 0 0 1350 1020
 export CORE_AREA           = 2 2 1348 1018
 export MACRO_PLACEMENT_TCL = $(dir $(SDC_FILE))chol_cores.tcl
 
-# Global routing keeps 60% of each layer instead of half. At half it ended
-# with four horizontal and two vertical edges over capacity, all at the X
-# pins along the left edge of the middle upper core, where 560 pins stand on
-# 186 um of M4.
-export ROUTING_LAYER_ADJUSTMENT = 0.4
+# The request and response pins stand on the left and right edges at the
+# height of the middle channel. The pin placer runs again after global
+# placement, so the same constraints are read there too.
+export IO_CONSTRAINTS       = $(dir $(SDC_FILE))kt_chol_flat_pins.tcl
+export PRE_IO_PLACEMENT_TCL = $(dir $(SDC_FILE))kt_chol_flat_pins.tcl
+
+# Global routing may end with a few edges over capacity and leave them to
+# detailed routing, whose rule count the layout target checks. Before the
+# pins were placed by hand it ended four horizontal and two vertical edges
+# over capacity, where the response pins came down between the cores.
+export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion
 
 # The tree ignores the insertion delay of the cores and is built with a
 # limit on its skew. The registers inside a core sit from 378 to 858 ps
