@@ -27,7 +27,7 @@ set size_y [expr {[$master getHeight] / double($dbu)}]
 # middle: the channel between the two rows; column: the channels between
 # the cores of one row
 set middle 100.0
-set column 80.0
+set column 60.0
 set pitch [expr {$size_x + $column}]
 set height [expr {2 * $size_y + $middle}]
 set centre_x [expr {($core_lx + $core_ux) / 2.0}]

@@ -12,13 +12,16 @@ export BC_LIB_FILES    += $(CORE_ABSTRACT)/kt_chol_core_BC.lib
 export GDS_ALLOW_EMPTY  = fake.*|kt_chol_core
 
 # The cores stand in two rows, three above and two below, with a channel of
-# 100 um between the rows and 80 um between the cores of a row. The context
+# 100 um between the rows and 60 um between the cores of a row. The context
 # pins of every core face the middle channel, because the completion pick
 # runs from the done flags of every core to the accept input of every core
 # in one cycle. In one row of five the path from the last core to the first
 # missed setup at WC by 320.6 ps. The column channels carry the X rows of the
 # upper cores and the A' rows to the top of the die, and at 40 um global
-# routing overflowed there (3,954 nets across 3,546 tracks). The A' rows
+# routing overflowed there (3,954 nets across 3,546 tracks), while 559
+# response pins still stood on the top edge above that channel. At 80 um the
+# pick from the first upper core to the last missed setup at WC by 23.4 ps
+# over about 900 um of wire. The A' rows
 # then crowded the 51 um above the upper row at the corner of its middle
 # core, so the rows keep about 90 um to the top and bottom of the die.
 export DIE_AREA            = 0 0 1350 1020

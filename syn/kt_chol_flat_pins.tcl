@@ -8,7 +8,9 @@ set request_pins {}
 set response_pins {}
 foreach port [get_ports *] {
   set name [get_name $port]
-  if { [string match req_* $name] } {
+  if { $name eq "req_ready" } {
+    continue
+  } elseif { [string match req_* $name] } {
     lappend request_pins $name
   } elseif { [string match rsp_* $name] } {
     lappend response_pins $name
@@ -16,3 +18,8 @@ foreach port [get_ports *] {
 }
 set_io_pin_constraint -pin_names $request_pins -region left:300-600
 set_io_pin_constraint -pin_names $response_pins -region right:300-600
+
+# The ready of the request comes from the done flags of every core through
+# the core choice, as the accept inputs do, so it leaves on the bottom edge
+# below the middle of the engine rather than beside the far cores.
+set_io_pin_constraint -pin_names req_ready -region bottom:650-700
