@@ -19,7 +19,7 @@ foreach port [get_ports *] {
 set_io_pin_constraint -pin_names $request_pins -region left:300-600
 set_io_pin_constraint -pin_names $response_pins -region right:300-600
 
-# The ready of the request comes from the done flags of every core through
-# the core choice, as the accept inputs do, so it leaves on the bottom edge
-# below the middle of the engine rather than beside the far cores.
+# The ready of the request comes from the spare and starving flags of every
+# core through the core choice, so it leaves on the bottom edge below the
+# middle of the engine rather than beside the far cores.
 set_io_pin_constraint -pin_names req_ready -region bottom:650-700
