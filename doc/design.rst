@@ -1050,7 +1050,7 @@ Layout of the units
 
 Each unit is synthesized alone and laid out by the stock flow with ``syn/config.mk`` and ``syn/constraints.sdc`` at 3,125 ps, and timed after routing on the extracted wires at the slow (WC) and fast (BC) ASAP7 corners. Every unit is run by ``make pnr PNR_UNITS=<unit>``, with the Gram array at 64 lanes and the Cholesky core with three contexts (``PNR_PARAMS_<unit>`` in the Makefile). The cell count leaves out taps and fill. A routed unit has every signal net with a wire, and the router's rule and antenna counts are zero.
 
-Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` on a machine shared with other runs, where the Gram array took 22.9 minutes and 9.3 GB, the ingress 10.5 minutes and 4.4 GB, the scheduler 8.9 minutes and 3.5 GB, the transform pass 7.9 minutes and 6.0 GB, the Cholesky core 7.3 minutes and 5.2 GB, the packer 5.6 minutes and 2.1 GB, the precoder 4.8 minutes and 3.2 GB, and each of the other four under 1.5 minutes. The other two rows, the small-matrix engine and the IDFT, come from the RTL before the changes named at the head of "Synthesis of the units". On that RTL the IDFT took 22.1 minutes and 5.8 GB. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
+Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` on a machine shared with other runs, where the Gram array took 22.9 minutes and 9.3 GB, the ingress 10.5 minutes and 4.4 GB, the scheduler 8.9 minutes and 3.5 GB, the transform pass 7.9 minutes and 6.0 GB, the Cholesky core 7.6 minutes and 5.1 GB with its abstract, the packer 5.6 minutes and 2.1 GB, the precoder 4.8 minutes and 3.2 GB, and each of the other four under 1.5 minutes. The other two rows, the small-matrix engine and the IDFT, come from the RTL before the changes named at the head of "Synthesis of the units". On that RTL the IDFT took 22.1 minutes and 5.8 GB. The flow keeps the database of every stage, some 8 GB for a unit of 300,000 cells, so the layout of every unit needs about 50 GB of disk.
 
 .. list-table::
    :header-rows: 1
@@ -1070,11 +1070,16 @@ Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` 
      - 28,559 nets, 0 open, 0 rule errors
      - +738.4 / +1,633.4 ps, TNS 0 / 0
      - +52.5 / +20.4 ps, TNS 0 / 0
-   * - ``kt_chol_core`` (three contexts), current RTL
-     - 337,303 (40)
-     - 393,862 nets, 0 open, 0 rule errors
-     - +871.2 / +1,721.0 ps, TNS 0 / 0
-     - +36.4 / +14.2 ps, TNS 0 / 0
+   * - ``kt_chol_core`` (three contexts, routed on M2 to M6), current RTL
+     - 338,750 (40)
+     - 395,227 nets, 0 open, 0 rule errors
+     - +871.5 / +1,680.7 ps, TNS 0 / 0
+     - +6.3 / +8.6 ps, TNS 0 / 0
+   * - ``kt_chol_flat`` (the whole Cholesky engine, five cores as hard macros), current RTL
+     - 115,180 (5)
+     - 119,372 nets, 0 open, 0 rule errors
+     - +23.8 / +1,190.4 ps, TNS 0 / 0
+     - +73.0 / +29.4 ps, TNS 0 / 0
    * - ``kt_sme_flat`` (equalization and steps on one array), not met
      - 1,178,117 (55)
      - 1,247,286 nets, 0 open, 0 rule errors
@@ -1139,12 +1144,30 @@ The small-matrix engine is laid out on a die of 600 x 600 um (``make pnr PNR_UNI
 
 On the earlier RTL the packer missed hold at the slow corner by 4.6 ps (TNS -6.6 ps) without a margin, from a line buffer macro's read data through one cell into a FIFO register whose clock arrives about 240 ps later (``make pnr PNR_UNITS=kt_pack_flat`` with the margin removed, 87,855 cells, setup +234.4 / +1,414.5 ps). On the current RTL a margin of 20 ps still left -1.0 ps (TNS -1.0 ps) at the slow corner, on one path from the lane input ``llr_lane[101]`` into the fill skid buffer, which had +20.1 ps on the wires of global routing (84,515 cells, setup +47.3 / +1,332.2 ps, hold +17.1 ps at BC). ``syn/kt_pack_flat.mk`` therefore sets a hold margin of 40 ps for the repair. With that margin and one port budget over both corners the packer met hold with +38.9 / +28.5 ps but setup at WC with only +7.4 ps (92,758 cells), and the hold repair after clock tree synthesis stopped at its buffer limit (about 16,190 buffers). The file now also counts the port budgets per corner, and the table gives that layout (``make pnr PNR_UNITS=kt_pack_flat JOBS=3``, 2.7 minutes and 2.1 GB), with +105.8 ps of setup slack at WC and 15,084 hold buffers (13,197 after the clock tree and 1,887 after global routing), 18% of its cells. Where they sit has not been traced. The other units are laid out without a margin.
 
+The Cholesky core is routed on M2 to M6 only (``syn/kt_chol_core.mk``), so that the whole engine can pass over it on M7. Its row comes from ``make pnr PNR_UNITS=kt_chol_core JOBS=3``, which took 7.6 minutes and 5.1 GB with the abstract, and its hold repair inserted 11,996 buffers (8,028 after the clock tree and 3,968 after global routing), 3.5% of its cells. The same target on M2 to M7, as the core was laid out before, gave exactly the figures of the earlier row (337,303 cells, 393,862 nets, setup +871.2 / +1,721.0 ps, hold +36.4 / +14.2 ps) with 9,739 hold buffers (2.9%).
+
+The whole Cholesky engine (``kt_chol_flat``, a wrapper with flat ports around ``kt_chol``) is laid out hierarchically, because a flat layout of its five cores would hold about 1.7 million cells. The layout of the core also writes its abstract (``PNR_ABSTRACTS`` in the Makefile, target ``abstract-<unit>`` in ``tools/tools.mk``), which the engine reads as a hard macro:
+
+- A LEF of 367.1 x 367.1 um with 1,214 signal pins on M4 and M5 and the supply pins on M6. Every layer from M1 to M6 is blocked over the whole core, so the glue logic and its wires stay in the channels around the cores, and only M7 passes over them.
+- One Liberty model for WC and one for BC, each written on the routed core with its extracted wires. A model holds the setup and hold checks at the core's input pins, the clock-to-output arcs of its outputs and the insertion delay of the core's own clock tree (378 to 858 ps at WC, 237 to 488 ps at BC).
+
+The synthesis of the engine keeps ``kt_chol_core`` as a black box and reads the WC model, so that each of the five instances is a cell ``kt_chol_core``. The layout reads each model in its own corner (``syn/kt_chol_flat.mk``). Every path into and out of a core is therefore timed at WC and at BC against the arcs of the routed core, from the core's clock pin through its own tree, and the paths inside a core are those of the core's row. Wires of the engine pass over a core only on M7, and their coupling to the core's own wires below is in neither the model nor the extraction of the engine. The supply grid of the engine (``syn/pdn_cores.tcl``) adds M7 straps over the whole die, which reach the M6 supply pins of each core through 2,312 vias for each of VDD and VSS. The engine's target needs the core's abstract. It depends on the core's layout when both units are in ``PNR_UNITS`` and on the abstract otherwise.
+
+The engine's row comes from ``make pnr PNR_UNITS=kt_chol_flat JOBS=3`` (7.5 minutes and 6.2 GB). Its cell count is the logic around the cores alone, and each of the five macros holds the 338,750 cells of the core's row. The hold repair inserted 408 buffers (9 after the clock tree and 399 after global routing), 0.4% of the cells. The worst setup path at WC runs from the done flag of the third core through the completion pick to the accept input of the first (+23.8 ps), and the next ones are of the same kind. The floorplan is drawn for that path:
+
+- The cores stand in two rows on a die of 1,350 x 1,020 um, three above and two mirrored below a middle channel of 100 um, with 60 um between the cores of a row (``syn/chol_cores.tcl``). The core's own layout put its context pins in the middle of its bottom edge, most of its A' pins along its top edge and its X pins along its left edge, so every context pin faces the middle channel. The completion pick runs from the done flags of every core through the round-robin choice and the queue's ready to the accept input of every core in one cycle. The core's model gives that path about 1,100 ps from the clock pin to the done flag and a setup time of about 690 ps at the accept input at WC, which leaves about 1,300 ps for the pick and the wires.
+- The request pins stand on the left edge and the response pins on the right edge at the height of the middle channel, and the request ready on the bottom edge below the middle (``syn/kt_chol_flat_pins.tcl``).
+- The clock tree ignores the insertion delay of the cores and is built with a skew limit of 40 ps. It reached its sinks between 710 and 723 ps at WC on the placement.
+- Global routing may leave overflow to detailed routing (``-allow_congestion``). It ended with three horizontal and two vertical edges over capacity, which detailed routing cleared.
+
+Earlier floorplans failed as follows. With the cores in one row the pick missed setup at WC by 320.6 ps (TNS -2,023.3 ps) over about 1,600 um of wire from the last core to the first. A tree that matched the glue registers to the cores' internal delay clocked them up to 890 ps after the cores' clock pins, the earliest outputs of the cores then missed hold at those registers, and the hold repair inserted 63,865 buffers. With 40 um between the cores of a row, and 559 response pins left by the pin placer on the top edge above that channel, global routing overflowed (3,954 nets across 3,546 tracks). With 80 um between the cores and the request ready on the left edge the layout routed clean and met hold, but missed setup at WC by 23.4 ps (TNS -58.7 ps) on the pick from the first upper core to the last and on the request ready.
+
 We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners. The small-matrix engine, the scheduler and the transform pass count their budgets from the arrival at their earliest register clock pin in each corner instead (``PORT_BUDGET_PER_CORNER=1`` in their files under ``syn/``), because their trees are about 225 to 235 ps slower at WC than at BC and every input would meet its register that much later than its budget assumes.
 
 Equivalence of the routed units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The equivalence check (its target is in ``tools/README.rst``) is run with ``EQ_NETLIST`` set to the routed ``6_final.v``. Every row marked "current RTL" is the layout whose netlist was checked, and each of these netlists is proved equal to its RTL with ``EQ_GOLDEN_X=dont_care``, that is wherever the RTL is defined, with the verdict ``EQUIVALENT`` (exit 0). Each of them also passes the full claim (``EQ_GOLDEN_X=free``, the default), in which the netlist must agree whatever value an unknown of the reference holds. The Gram array was laid out again for its full claim with the same figures, and passes it in 5.5 minutes with its synthesis.
+The equivalence check (its target is in ``tools/README.rst``) is run with ``EQ_NETLIST`` set to the routed ``6_final.v``. Every row marked "current RTL" is the layout whose netlist was checked, and each of these netlists is proved equal to its RTL with ``EQ_GOLDEN_X=dont_care``, that is wherever the RTL is defined, with the verdict ``EQUIVALENT`` (exit 0). Each of them but the Cholesky core and the whole Cholesky engine also passes the full claim (``EQ_GOLDEN_X=free``, the default), in which the netlist must agree whatever value an unknown of the reference holds. The Gram array was laid out again for its full claim with the same figures, and passes it in 5.5 minutes with its synthesis.
 
 - ``EQ_UNIT=kt_demap_flat``, the whole demapper, with ``EQ_RESET="rst_n: 0"``. The routed unit of the current RTL passes in 91 s with its synthesis, and in 94 s with the full claim. Its reference holds the finding ``x MemRead``, the contents of a RAM before its first write.
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset. The routed lane of the current RTL passes in 43 s with its synthesis on its 64 output bits, and in 37 s with the full claim. Its reference holds no unknown value.
@@ -1152,8 +1175,9 @@ The equivalence check (its target is in ``tools/README.rst``) is run with ``EQ_N
 - ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, on its 720 output bits. The routed write manager of the current RTL passes in 7 s with its synthesis, and in 6 s with the full claim. Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the skid buffer, at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
 - ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The routed read manager of the current RTL passes in 8 s with its synthesis, and in 7 s with the full claim. Its reference holds unknown constants of the same form in the request split registers (``split_valid``, ``split_addr``, ``split_beats`` and ``split_route``) and in the error code and detail of each of the 16 IDs.
 - ``EQ_UNIT=kt_precoder_flat``, with the same reset, on its 540 output bits and the 5,892 pins of its 166 RAM macros. The routed precoder of the current RTL passes in 121 s with its synthesis and ``EQ_GOLDEN_X=dont_care``, and in 110 s with the full claim. Its reference holds the finding ``x Const``, whose cells were not located further. On the earlier RTL the reference read an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM, and the routed precoder passed with the full claim in 208 s.
+- ``EQ_UNIT=kt_chol_flat EQ_BOXES=kt_chol_core``, the whole Cholesky engine with the same reset, whose five cores are boxes compared at their pins (``make equiv EQ_UNIT=kt_chol_flat EQ_BOXES=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care JOBS=3``). The routed engine of the current RTL passes in 39 s and 1.7 GB with its synthesis, on 1,194 output bits and the 3,025 input pins of the five cores, and each core is proved on its own below. The reference holds the finding ``x Index`` at the response read ``core_x_data[core_of(read_unit)]`` in ``kt_chol.sv``, which selects one of the five cores with a 3-bit index, so the reference reads x at 5 to 7. ``core_of`` returns only 0 to 4, so the read cannot pass the end of the array in operation. In a copy of the RTL that selects the core's row without an index the finding was gone. The full claim has not been run on the engine.
 
-With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL passes in 27 s with its synthesis (668 output bits, 4,576 pins of its 56 macros) and in 25 s with the full claim, the routed scheduler of the current RTL in 41 s with its synthesis (3,613 output bits, 29,708 pins of its 210 macros) and in 50 s with the full claim, whose reference holds no x, z or undriven finding, the routed ingress of the current RTL with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 110 s with its synthesis (and in 98 s with the full claim), and the routed Cholesky core of the current RTL in 3.4 minutes with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care``) and in 3.3 minutes with the full claim. The Cholesky core's reference holds the findings ``x Const`` and ``x Index``, which were not followed further. The ingress's reference holds unknown constants at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, and a finding ``x Index`` that was not followed further. The packer's reference holds unknown constants (finding ``x Const``) as the default input of case selects that load registers of its fill, drain and statistics parts, their skid buffers and ``req_q_valid``. On the earlier RTL, whose gather banks could be read past their end, the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner. The routed Gram array of the current RTL at 64 lanes passes with ``EQ_GOLDEN_X=dont_care`` in 243 s and with the full claim in 329 s (1,155 output bits, 2,880 pins of its 20 macros), and its reference holds the findings ``x MemRead``, ``x Const`` and ``x Index``, which have not been traced. The routed transform pass of the current RTL, with its IDFT and no black boxes beyond its 283 RAM macros, passes in the same way in 241 s with its synthesis (452 output bits, 21,678 macro pins), and with the full claim in 205 s. Its reference holds the findings ``x Index`` and ``x Const``, which have not been traced either. Each of these runs names the unit in ``EQ_UNIT`` with ``EQ_RESET="rst_n: 0"``.
+With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL passes in 27 s with its synthesis (668 output bits, 4,576 pins of its 56 macros) and in 25 s with the full claim, the routed scheduler of the current RTL in 41 s with its synthesis (3,613 output bits, 29,708 pins of its 210 macros) and in 50 s with the full claim, whose reference holds no x, z or undriven finding, the routed ingress of the current RTL with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 110 s with its synthesis (and in 98 s with the full claim), and the routed Cholesky core of the current RTL, routed on M2 to M6, in 2.8 minutes and 7.8 GB with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care JOBS=3``). The earlier layout of the core on M2 to M7 passed that check in 3.4 minutes and the full claim in 3.3 minutes, and the full claim has not been run on the layout on M2 to M6. The core's reference holds an unknown constant (finding ``x Const``) as the default input of the two-way select that loads ``flush`` of each context in ``kt_chol_core.sv``, which a retry sets and the end of the flight clears. The select is loaded only when one of its two conditions holds, so the constant is never loaded. The finding ``x Index`` is the fourth entry of the context view. The RTL pads ``view`` with a zero entry, so that ``view[grant_ctx]`` and ``view[adopt_ctx]`` read zero at context 3, but the reference selects among the three written entries only and reads x there. In a copy of the RTL that reads the view without an index the finding was gone. The ingress's reference holds unknown constants at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, and a finding ``x Index`` that was not followed further. The packer's reference holds unknown constants (finding ``x Const``) as the default input of case selects that load registers of its fill, drain and statistics parts, their skid buffers and ``req_q_valid``. On the earlier RTL, whose gather banks could be read past their end, the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner. The routed Gram array of the current RTL at 64 lanes passes with ``EQ_GOLDEN_X=dont_care`` in 243 s and with the full claim in 329 s (1,155 output bits, 2,880 pins of its 20 macros), and its reference holds the findings ``x MemRead``, ``x Const`` and ``x Index``, which have not been traced. The routed transform pass of the current RTL, with its IDFT and no black boxes beyond its 283 RAM macros, passes in the same way in 241 s with its synthesis (452 output bits, 21,678 macro pins), and with the full claim in 205 s. Its reference holds the findings ``x Index`` and ``x Const``, which have not been traced either. Each of these runs names the unit in ``EQ_UNIT`` with ``EQ_RESET="rst_n: 0"``.
 
 Netlist of the top
 ~~~~~~~~~~~~~~~~~~

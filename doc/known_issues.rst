@@ -31,18 +31,20 @@ The unit layouts, their equivalence proofs and the synthesis runs of the units a
 
 Layout:
 
-- The full design has not been laid out. Each unit is laid out alone (``make pnr PNR_UNITS=<unit>``). On the RTL of this release twelve units route with no rule error and no negative setup or hold slack at either corner: the whole demapper, the demapper lane, the Cholesky core, the packer, both DMA managers, the registers with the job queue, the scheduler, the precoder, the ingress, the Gram array at 64 lanes and the transform pass with its IDFT.
+- The full design has not been laid out. Each unit is laid out alone (``make pnr PNR_UNITS=<unit>``). On the RTL of this release thirteen units route with no rule error and no negative setup or hold slack at either corner: the whole demapper, the demapper lane, the Cholesky core, the whole Cholesky engine with its five cores as hard macros, the packer, both DMA managers, the registers with the job queue, the scheduler, the precoder, the ingress, the Gram array at 64 lanes and the transform pass with its IDFT.
 - The small-matrix engine has not been laid out on this RTL. On the earlier RTL it routed with no rule error and met setup at both corners and hold at WC, but missed hold at BC by 4.2 ps (TNS -11.7 ps) on about six endpoints (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``, 82 minutes and 15.8 GB). A hold margin for the repair, as the packer has, has not been tried.
 - The IDFT alone (``kt_idft_flat``) has not been laid out on this RTL. It is laid out inside the transform pass.
-- Several modules of the default build sit in no laid-out unit: the Cholesky engine around its core (``kt_chol``), the tile fetch and the two read arbiters, the transform mux and the precoder's two taps.
+- Several modules of the default build sit in no laid-out unit: the tile fetch and the two read arbiters, the transform mux and the precoder's two taps.
 - The precoder meets hold at BC by only 3.4 ps (``make pnr PNR_UNITS=kt_precoder_flat``).
-- The scheduler holds 2,121 hold buffers (1.4% of its cells), the transform pass 1,721 (0.5%) and the Gram array 21,367 (2.8%). The whole demapper holds 2,463 (2.1%). The packer holds 15,084 (18% of its 81,826 cells) with port budgets per corner, and where they sit has not been traced. The hold buffers of the other six routed units were not counted before their flow databases were deleted. The scheduler and the transform pass count their port budgets per corner, and without that their hold repairs inserted 21,880 and 19,342 buffers (12.8% and 5.1% of their cells), against 45,043 and 29,792 on the earlier RTL without a skew limit on the tree.
+- The scheduler holds 2,121 hold buffers (1.4% of its cells), the transform pass 1,721 (0.5%) and the Gram array 21,367 (2.8%). The whole demapper holds 2,463 (2.1%). The Cholesky core holds 11,996 (3.5%, ``make pnr PNR_UNITS=kt_chol_core``), and the whole Cholesky engine 408 around its cores (0.4%, ``make pnr PNR_UNITS=kt_chol_flat``). The packer holds 15,084 (18% of its 81,826 cells) with port budgets per corner, and where they sit has not been traced. The hold buffers of the other six routed units were not counted before their flow databases were deleted. The scheduler and the transform pass count their port budgets per corner, and without that their hold repairs inserted 21,880 and 19,342 buffers (12.8% and 5.1% of their cells), against 45,043 and 29,792 on the earlier RTL without a skew limit on the tree.
+- The whole Cholesky engine meets setup at WC by only 23.8 ps, on the completion pick from the done flags of one core to the accept input of another (``make pnr PNR_UNITS=kt_chol_flat``). Its floorplan is drawn for the pin edges that the core's own layout chose, which nothing fixes, so a new layout of the core can need a new floorplan of the engine. The wires of the engine pass over the cores on M7, and their coupling to the cores' own wires is in neither the cores' timing models nor the engine's extraction.
 - The port timing of the unit layouts assumes that every neighbouring unit sees the same clock insertion delay as the unit itself. The input hold and output setup checks are pessimistic, and the input setup check is optimistic by the spread of the insertion delay.
 
 Equivalence:
 
-- Every routed netlist of this RTL (``doc/design.rst``, section "Equivalence of the routed units") is proved equal to its RTL wherever the RTL is defined (``EQ_GOLDEN_X=dont_care``). Every one also passes the full claim, in which the netlist must agree whatever value an unknown of the reference holds.
-- The references still hold unknown values that have not been traced to their source: ``x MemRead``, ``x Const`` and ``x Index`` in the Gram array, ``x Index`` and ``x Const`` in the transform pass, ``x Const`` and ``x Index`` in the Cholesky core, ``x Index`` in the ingress beside its ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, and ``x Const`` in the precoder. The packer's and both DMA managers' are the defaults of two-way selects that are never loaded.
+- Every routed netlist of this RTL (``doc/design.rst``, section "Equivalence of the routed units") is proved equal to its RTL wherever the RTL is defined (``EQ_GOLDEN_X=dont_care``). Every one but the Cholesky core and the whole Cholesky engine also passes the full claim, in which the netlist must agree whatever value an unknown of the reference holds. The full claim was not run on those two, and the earlier layout of the core on M2 to M7 passed it.
+- The references still hold unknown values that have not been traced to their source: ``x MemRead``, ``x Const`` and ``x Index`` in the Gram array, ``x Index`` and ``x Const`` in the transform pass, ``x Index`` in the ingress beside its ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, and ``x Const`` in the precoder. The packer's and both DMA managers' are the defaults of two-way selects that are never loaded.
+- The unknown values of the Cholesky core and the whole engine were traced, and two of the three are neither storage before its first write nor a register without reset. The core's ``x Const`` is the default of the two-way select that loads ``flush``, which is never loaded. Its ``x Index`` is the padded fourth entry of the context view: the RTL reads zero at context 3 of ``view[grant_ctx]`` and ``view[adopt_ctx]``, but the reference selects among the three written entries and reads x there, so the proof lets the netlist take any value at that index. Whether the index can reach 3 has not been shown. The engine's ``x Index`` is the response read ``core_x_data[core_of(read_unit)]`` in ``kt_chol.sv``, which has five entries and a 3-bit index. ``core_of`` returns only 0 to 4, so the read cannot pass the end, but the array is not padded to a power of two as the core flags beside it are.
 - No routed netlist of the small-matrix engine has been checked, on any RTL. The IDFT's four stages, output unit and frame buffers, each synthesized alone on this RTL, are proved equal to their RTL with the full claim (``make equiv EQ_UNIT=kt_idft_stage EQ_F=syn/kt_idft_flat.f EQ_PARAMS=STAGE=n``, and ``EQ_UNIT=kt_idft_out`` and ``EQ_UNIT=kt_idft_banks`` alike), and the IDFT inside the routed transform pass is proved with that unit.
 - The scheduler's feed phase and transform-pass hold are now written under one enable, which removes two unknown constants of its reference. The feed change is proved equal to the earlier RTL by an induction check of Yosys behind a flat wrapper, but the hold change has no completed proof against the earlier RTL, because the check on the whole scheduler ran out of its 30-minute budget. It rests on reasoning and on ``make test-sched`` and ``make test-sched_sme`` printing exactly what they print on the earlier RTL.
 
