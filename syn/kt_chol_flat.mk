@@ -16,14 +16,13 @@ export GDS_ALLOW_EMPTY  = fake.*|kt_chol_core
 # pins of every core face the middle channel, because the completion pick
 # runs from the done flags of every core to the accept input of every core
 # in one cycle. In one row of five the path from the last core to the first
-# missed setup at WC by 320.6 ps. The column channels carry the X rows of the
-# upper cores and the A' rows to the top of the die, and at 40 um global
-# routing overflowed there (3,954 nets across 3,546 tracks), while 559
-# response pins still stood on the top edge above that channel. At 80 um the
-# pick from the first upper core to the last missed setup at WC by 23.4 ps
-# over about 900 um of wire. The A' rows
-# then crowded the 51 um above the upper row at the corner of its middle
-# core, so the rows keep about 90 um to the top and bottom of the die.
+# missed setup at WC by 320.6 ps. At 80 um between the cores the pick from
+# the first upper core to the last still missed by 23.4 ps. At 40 um global
+# routing overflowed in the channels, which carry the X rows of the upper
+# cores and the A' rows to the top of the die (3,954 nets across 3,546
+# tracks, while 559 response pins stood on the top edge above one channel).
+# The A' rows also crowded the 51 um that were left above the upper row, so
+# the rows keep about 90 um to the top and bottom of the die.
 export DIE_AREA            = 0 0 1350 1020
 export CORE_AREA           = 2 2 1348 1018
 export MACRO_PLACEMENT_TCL = $(dir $(SDC_FILE))chol_cores.tcl
@@ -35,9 +34,9 @@ export IO_CONSTRAINTS       = $(dir $(SDC_FILE))kt_chol_flat_pins.tcl
 export PRE_IO_PLACEMENT_TCL = $(dir $(SDC_FILE))kt_chol_flat_pins.tcl
 
 # Global routing may end with a few edges over capacity and leave them to
-# detailed routing, whose rule count the layout target checks. Before the
-# pins were placed by hand it ended four horizontal and two vertical edges
-# over capacity, where the response pins came down between the cores.
+# detailed routing, whose rule count the layout target checks. Without the
+# pin constraints it ended four horizontal and two vertical edges over
+# capacity, where the response pins came down between the cores.
 export GLOBAL_ROUTE_ARGS = -congestion_iterations 30 -congestion_report_iter_step 5 -verbose -allow_congestion
 
 # The tree ignores the insertion delay of the cores and is built with a
