@@ -31,15 +31,17 @@ The unit layouts, their equivalence proofs and the synthesis runs of the units a
 
 Layout:
 
-- The full design has not been laid out. Each unit is laid out alone (``make pnr PNR_UNITS=<unit>``). On the RTL of this release fourteen units route with no rule error and no negative setup or hold slack at either corner: the whole demapper, the demapper lane, the Cholesky core, the packer, both DMA managers, the registers with the job queue, the scheduler, the precoder with its two taps, the ingress, the Gram array at 64 lanes, the transform pass with its IDFT and input mux, the tile fetch with both read arbiters, and the small-matrix engine.
-- The Cholesky engine around its core (``kt_chol`` with its completion queue) sits in no laid-out unit. Every other module of the default build is in a unit of ``PNR_UNITS``, and two instances are laid out only at other parameters: the channel read manager (``u_dma_chn``, 512-bit data) is laid out as the 1,024-bit sample manager, and the Gram array at 64 lanes.
-- The scheduler holds 2,121 hold buffers (1.4% of its cells), the transform pass with its input mux 2,730 (0.8%) and the Gram array 21,367 (2.8%). The whole demapper holds 2,463 (2.1%), the precoder with its taps 4,655 (2.5%, with a hold margin of 20 ps), the small-matrix engine 1,828 (0.16%, with a hold margin of 25 ps) and the fetch unit one. The packer holds 1,248 (1.8% of its 68,252 cells) with a skew limit on its tree and a hold margin of 25 ps, against 15,084 (18%) without the limit and with a margin of 40 ps. The write manager holds 120 (0.8%) and the registers with the job queue 553 (1.9%). The read manager needs none and the ingress holds 4,664 (1.7%), both with their port budgets per corner. With one budget over both corners they had held 1,290 (6.6%) and 18,519 (6.4%). These counts come from the repair logs of ``make pnr PNR_UNITS=<unit> JOBS=3``. The demapper lane holds 182 (0.75%), counted on a second layout with the same figures as its row. The hold buffers of the Cholesky core were not counted before its flow database was deleted. The scheduler and the transform pass count their port budgets per corner, and without that their hold repairs inserted 21,880 and 19,342 buffers (12.8% and 5.1% of their cells), against 45,043 and 29,792 on the earlier RTL without a skew limit on the tree. The precoder with its taps, laid out without a skew limit and with one port budget over both corners, had 23,169 (11.4%).
+- The full design has not been laid out. Each unit is laid out alone (``make pnr PNR_UNITS=<unit>``). On the RTL of this release fifteen units route with no rule error and no negative setup or hold slack at either corner: the whole demapper, the demapper lane, the Cholesky core, the whole Cholesky engine with its five cores as hard macros, the packer, both DMA managers, the registers with the job queue, the scheduler, the precoder with its two taps, the ingress, the Gram array at 64 lanes, the transform pass with its IDFT and input mux, the tile fetch with both read arbiters, and the small-matrix engine.
+- Every module of the default build is in a unit of ``PNR_UNITS``. Two instances are laid out only at other parameters: the channel read manager (``u_dma_chn``, 512-bit data) is laid out as the 1,024-bit sample manager, and the Gram array at 64 lanes.
+- The scheduler holds 2,121 hold buffers (1.4% of its cells), the transform pass with its input mux 2,730 (0.8%) and the Gram array 21,367 (2.8%). The whole demapper holds 2,463 (2.1%), the precoder with its taps 4,655 (2.5%, with a hold margin of 20 ps), the small-matrix engine 1,828 (0.16%, with a hold margin of 25 ps) and the fetch unit one. The packer holds 1,248 (1.8% of its 68,252 cells) with a skew limit on its tree and a hold margin of 25 ps, against 15,084 (18%) without the limit and with a margin of 40 ps. The write manager holds 120 (0.8%) and the registers with the job queue 553 (1.9%). The read manager needs none and the ingress holds 4,664 (1.7%), both with their port budgets per corner. With one budget over both corners they had held 1,290 (6.6%) and 18,519 (6.4%). These counts come from the repair logs of ``make pnr PNR_UNITS=<unit> JOBS=3``. The demapper lane holds 182 (0.75%), counted on a second layout with the same figures as its row. The Cholesky core holds 11,996 (3.5%, ``make pnr PNR_UNITS=kt_chol_core``) and the whole Cholesky engine 408 around its cores (0.4%, ``make pnr PNR_UNITS=kt_chol_flat``). The scheduler and the transform pass count their port budgets per corner, and without that their hold repairs inserted 21,880 and 19,342 buffers (12.8% and 5.1% of their cells), against 45,043 and 29,792 on the earlier RTL without a skew limit on the tree. The precoder with its taps, laid out without a skew limit and with one port budget over both corners, had 23,169 (11.4%).
+- The Cholesky core, routed on M2 to M6 so that the engine can pass over it, meets hold by only 6.3 ps at WC and 8.6 ps at BC (``make pnr PNR_UNITS=kt_chol_core``).
+- The whole Cholesky engine meets setup at WC by only 23.8 ps, on the completion pick from the done flags of one core to the accept input of another (``make pnr PNR_UNITS=kt_chol_flat``). Its floorplan is drawn for the pin edges that the core's own layout chose, which nothing fixes, so a new layout of the core can need a new floorplan of the engine. The wires of the engine pass over the cores on M7, and their coupling to the cores' own wires is in neither the cores' timing models nor the engine's extraction.
 - The port timing of the unit layouts assumes that every neighbouring unit sees the same clock insertion delay as the unit itself. The input hold and output setup checks are pessimistic, and the input setup check is optimistic by the spread of the insertion delay.
 
 Equivalence:
 
 - Every routed netlist of this RTL (``doc/design.rst``, section "Equivalence of the routed units") is proved equal to its RTL wherever the RTL is defined (``EQ_GOLDEN_X=dont_care``). The full claim, in which the netlist must agree whatever value an unknown of the reference holds, is not part of the sign-off, and ``doc/design.rst`` names the layouts that also passed it.
-- The Cholesky core's reference holds the findings ``x Const`` and ``x Index``, which have not been traced to their source.
+- The unknown values of the Cholesky core and the whole engine were traced, and two of the three are neither storage before its first write nor a register without reset. The core's ``x Const`` is the default of the two-way select that loads ``flush``, which is never loaded. Its ``x Index`` is the padded fourth entry of the context view: the RTL reads zero at context 3 of ``view[grant_ctx]`` and ``view[adopt_ctx]``, but the reference selects among the three written entries and reads x there, so the proof lets the netlist take any value at that index. Whether the index can reach 3 has not been shown. The engine's ``x Index`` is the response read ``core_x_data[core_of(read_unit)]`` in ``kt_chol.sv``, which has five entries and a 3-bit index. ``core_of`` returns only 0 to 4, so the read cannot pass the end, but the array is not padded to a power of two as the core flags beside it are.
 - The unknown constants of the ingress, the packer, both DMA managers, the fetch unit and the transform pass are the defaults of selects that are never loaded, and the registers with the job queue have none. The precoder's come from flop-array entries that are written part by part but always whole. The ingress's ``x Index`` is the read of slot 3 of its three-slot arrays at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, which the reference takes without the zero padding of the RTL, and the slot number there comes from a search of slots 0 to 2 and can never be 3. The transform pass's ``x Index`` marks a read whose four-bit index cannot pass the end of its 16 entries.
 - The traced unknown values of the Gram array, the whole demapper and the small-matrix engine are not storage before its first write or registers without reset. They are defaults of selects that are never loaded and the arms of reads past the end of the Gram array's ``y_store`` and of the flop FIFOs (the demapper's output FIFO and the Gram array's row queue), which the RTL's own bound tests mask. The engine's ``x Index`` has no unknown value behind it. The scheduler's reference holds none (``doc/design.rst``, section "Equivalence of the routed units").
 - The IDFT's four stages, output unit and frame buffers, each synthesized alone on this RTL, are proved equal to their RTL with the full claim (``make equiv EQ_UNIT=kt_idft_stage EQ_F=syn/kt_idft_flat.f EQ_PARAMS=STAGE=n``, and ``EQ_UNIT=kt_idft_out`` and ``EQ_UNIT=kt_idft_banks`` alike), and the IDFT inside the routed transform pass is proved with that unit.
