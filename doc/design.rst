@@ -1177,6 +1177,62 @@ Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` 
      - +583.3 / +1,539.6 ps, TNS 0 / 0
      - +45.8 / +37.0 ps, TNS 0 / 0
 
+The hold repair of every unit stays below 5% of its cells. The counts come from the repair logs of the layouts in the table, after the clock tree and after global routing together. The demapper lane was counted on a second layout with the same figures as its row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Hold buffers
+     - Share of the cells
+   * - ``kt_demap_flat``
+     - 2,463
+     - 2.1%
+   * - ``kt_demap_lane``
+     - 182
+     - 0.75%
+   * - ``kt_chol_core``
+     - 11,996
+     - 3.5%
+   * - ``kt_chol_flat``
+     - 408
+     - 0.4%
+   * - ``kt_sme_flat``
+     - 1,828
+     - 0.16%
+   * - ``kt_pack_flat``
+     - 1,248
+     - 1.8%
+   * - ``kt_dma_wr_flat``
+     - 120
+     - 0.8%
+   * - ``kt_dfts_pass_flat``
+     - 2,730
+     - 0.8%
+   * - ``kt_dma_rd_flat``
+     - 0
+     - 0%
+   * - ``kt_ctl_flat``
+     - 553
+     - 1.9%
+   * - ``kt_bp_sched_flat``
+     - 2,121
+     - 1.4%
+   * - ``kt_precoder_flat``
+     - 4,655
+     - 2.5%
+   * - ``kt_ingress_flat``
+     - 4,664
+     - 1.7%
+   * - ``kt_gram_flat``
+     - 21,367
+     - 2.8%
+   * - ``kt_fetch_flat``
+     - 1
+     - 0.03%
+
+The scheduler, the transform pass, the precoder, the read manager and the ingress owe their low counts to port budgets per corner, and the scheduler, the transform pass, the precoder, the packer and the small-matrix engine to a skew limit on the tree. Without them the scheduler and the transform pass inserted 21,880 and 19,342 hold buffers (12.8% and 5.1%), the precoder with its taps 23,169 (11.4%), the packer 15,084 (18%), the read manager 1,290 (6.6%) and the ingress 18,519 (6.4%).
+
 On the earlier RTL, with window banks of 928 words, the laid-out scheduler held 186 macros of 64 x 64 and 14 of 32 x 46 in a core at 30% utilization (``syn/kt_bp_sched_flat.mk``), about 73,600 um^2 of macros with halos. On the current RTL the window takes 196 macros, and the unit still routes clean at 30% utilization with 210 macros. Its clock tree is built with ``-max_skew 40`` and reaches its 28,818 sinks between 522 and 535 ps at WC on the placement. With port budgets from the earliest clock arrival over both corners, which is 299 ps at BC, every input path at WC meets a register clock about 225 ps later than its budget assumes, and the hold repair inserted 21,880 buffers (12.8% of 170,573 cells, against 45,043 on the earlier RTL without the skew limit), most of them on paths from the input ports into the write data pins of the step rows macros. ``syn/kt_bp_sched_flat.mk`` therefore counts the port budgets per corner (``PORT_BUDGET_PER_CORNER=1``), as the small-matrix engine does, and the repair then inserts 2,121 hold buffers (152 after the clock tree and 1,969 after global routing), 1.4% of the 150,608 cells. The table gives that layout (``make pnr PNR_UNITS=kt_bp_sched_flat JOBS=3``, 4.8 minutes and 3.4 GB). The platform has no larger two-port macro that routes clean. The 128 x 64 register file has M4 power pins 24 nm from its edge pins, where wide M4 needs 72 nm, and a layout of the window banks alone kept 6,610 rule errors on 128 x 64 macros and routed clean on 64 x 64 ones. The RAM wrapper therefore does not offer that macro, and in the full design the precoder's channel tap FIFO takes 68 macros of 64 x 64 instead of 34 of 128 x 64.
 
 The transform pass holds 260 RAM macros of 128 x 64 and 23 register files of 32 x 46, each with its signal pins along one edge. The macro placer packs them about 2 um apart over the whole die, with a pin edge facing the gap in 220 of the 230 pairs of neighbouring macros, and global routing of that placement stopped on congestion (22,940 overflowing edges), every overflowing gcell within 3 um of a macro and most of them on M6 and M7. ``syn/macro_columns.tcl`` therefore places the macros in columns whose pin edges face channels of standard cells (13 columns of 23 and 7 channels of 42.3 um on a 540 x 540 um die), and the unit routed in 28.5 minutes and 6.1 GB on the earlier RTL. The IDFT alone was laid out with the same column placement on the earlier RTL, and is now laid out only inside the transform pass. On the current RTL the clock tree of the transform pass is built with ``-max_skew 40`` (``syn/kt_dfts_pass_flat.mk``) and reaches its 52,909 sinks between 542 and 556 ps at WC on the placement. With port budgets from the earliest arrival over both corners the hold repair inserted 19,342 buffers (5.1% of the cells, against 29,792 on the earlier RTL without the limit). The worst endpoints of the first repair are write data pins of the read buffer's macros (WNS -183.5 ps at WC), and the port budgets count from the earliest arrival of 312 ps at BC, as in the scheduler. ``syn/kt_dfts_pass_flat.mk`` therefore counts the port budgets per corner as well, and the repair then inserted 1,721 hold buffers (205 after the clock tree and 1,516 after global routing), 0.5% of 359,283 cells, with setup +387.5 / +1,435.3 ps and hold +45.1 / +17.1 ps. Without the setting the layout had 376,883 cells, setup +387.3 / +1,457.3 ps and hold +38.8 / +16.5 ps. The unit now also holds the demapper input mux, which takes the engine's beats and sends the demapper's as ports, and it is laid out with the same settings. Its tree reaches its 52,911 sinks between 499 and 517 ps at WC, and the repair inserts 2,730 hold buffers (437 after the clock tree and 2,293 after global routing), 0.8% of the 361,542 cells. The table gives that layout (``make pnr PNR_UNITS=kt_dfts_pass_flat JOBS=3``). Its worst setup path at WC runs through the carry of an accumulator in the IDFT stage ``g_stage[1]``.

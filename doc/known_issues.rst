@@ -24,16 +24,15 @@ Targets not met or not measured
 - ``sched:progress`` of ``make formal`` takes about 400 s of CPU, above the five minutes aimed at for one task.
 - The top-level coverage runs of ``.ci/run`` start only once every unit run has started, so on a machine with many cores they may leave a tail behind the other steps. In the two-core run of ``README.rst`` the two cores stayed busy throughout, and the tail has not been measured on eight cores. The ``top_min`` coverage build compiles at -O0 for three short runs (about 220 s of CPU), because its top parameters differ from those of the default testbench and it cannot share that build.
 
-Sign-off not complete
----------------------
+Sign-off limits
+---------------
 
-The unit layouts, their equivalence proofs and the synthesis runs of the units are described in ``doc/design.rst`` (sections "Synthesis of the units" and "Layout of the units"). The open items are these.
+Every unit is laid out, and every routed netlist is proved equal to its RTL, as described in ``doc/design.rst`` (sections "Synthesis of the units", "Layout of the units" and "Equivalence of the routed units"). What those runs leave open, and the thin margins, are these.
 
 Layout:
 
 - The full design has not been laid out. Each unit is laid out alone (``make pnr PNR_UNITS=<unit>``). On the RTL of this release fifteen units route with no rule error and no negative setup or hold slack at either corner: the whole demapper, the demapper lane, the Cholesky core, the whole Cholesky engine with its five cores as hard macros, the packer, both DMA managers, the registers with the job queue, the scheduler, the precoder with its two taps, the ingress, the Gram array at 64 lanes, the transform pass with its IDFT and input mux, the tile fetch with both read arbiters, and the small-matrix engine.
 - Every module of the default build is in a unit of ``PNR_UNITS``. Two instances are laid out only at other parameters: the channel read manager (``u_dma_chn``, 512-bit data) is laid out as the 1,024-bit sample manager, and the Gram array at 64 lanes.
-- The scheduler holds 2,121 hold buffers (1.4% of its cells), the transform pass with its input mux 2,730 (0.8%) and the Gram array 21,367 (2.8%). The whole demapper holds 2,463 (2.1%), the precoder with its taps 4,655 (2.5%, with a hold margin of 20 ps), the small-matrix engine 1,828 (0.16%, with a hold margin of 25 ps) and the fetch unit one. The packer holds 1,248 (1.8% of its 68,252 cells) with a skew limit on its tree and a hold margin of 25 ps, against 15,084 (18%) without the limit and with a margin of 40 ps. The write manager holds 120 (0.8%) and the registers with the job queue 553 (1.9%). The read manager needs none and the ingress holds 4,664 (1.7%), both with their port budgets per corner. With one budget over both corners they had held 1,290 (6.6%) and 18,519 (6.4%). These counts come from the repair logs of ``make pnr PNR_UNITS=<unit> JOBS=3``. The demapper lane holds 182 (0.75%), counted on a second layout with the same figures as its row. The Cholesky core holds 11,996 (3.5%, ``make pnr PNR_UNITS=kt_chol_core``) and the whole Cholesky engine 408 around its cores (0.4%, ``make pnr PNR_UNITS=kt_chol_flat``). The scheduler and the transform pass count their port budgets per corner, and without that their hold repairs inserted 21,880 and 19,342 buffers (12.8% and 5.1% of their cells), against 45,043 and 29,792 on the earlier RTL without a skew limit on the tree. The precoder with its taps, laid out without a skew limit and with one port budget over both corners, had 23,169 (11.4%).
 - The Cholesky core, routed on M2 to M6 so that the engine can pass over it, meets hold by only 6.3 ps at WC and 8.6 ps at BC (``make pnr PNR_UNITS=kt_chol_core``).
 - The whole Cholesky engine meets setup at WC by only 23.8 ps, on the completion pick from the done flags of one core to the accept input of another (``make pnr PNR_UNITS=kt_chol_flat``). Its floorplan is drawn for the pin edges that the core's own layout chose, which nothing fixes, so a new layout of the core can need a new floorplan of the engine. The wires of the engine pass over the cores on M7, and their coupling to the cores' own wires is in neither the cores' timing models nor the engine's extraction.
 - The port timing of the unit layouts assumes that every neighbouring unit sees the same clock insertion delay as the unit itself. The input hold and output setup checks are pessimistic, and the input setup check is optimistic by the spread of the insertion delay.
