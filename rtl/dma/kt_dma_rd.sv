@@ -64,6 +64,7 @@ module kt_dma_rd
 
   // BURST TABLE, one entry per ID
   logic         [       Ids-1:0] id_valid;  // ID reserved
+  logic         [       Ids-1:0] id_accepted;  // address handshake done
   logic         [       Ids-1:0] id_done;  // final beat received
   logic         [       Ids-1:0] id_late;  // ended early, waiting for the rest of the response
   logic         [       Ids-1:0] id_failed;  // error seen, remaining beats dropped
@@ -85,6 +86,7 @@ module kt_dma_rd
   logic         [     DataW-1:0] beat_data;
   logic         [           1:0] beat_resp;
   logic                          beat_last;
+  logic                          beat_accepted;
   logic                          hit;
   kt_rd_route_t                  hit_route;
   logic         [      LenW-1:0] hit_len;
@@ -206,12 +208,14 @@ module kt_dma_rd
       beat_data <= rdata;
       beat_resp <= rresp;
       beat_last <= rlast;
+      beat_accepted <= id_accepted[rid];
     end
   end
 
   // BEAT CHECK AND ROUTING
-  // A beat for an ID with no burst, or after the burst's final beat, is dropped.
-  assign hit = beat_valid && id_valid[beat_id] && !id_done[beat_id];
+  // A beat for an ID with no burst, or after the burst's final beat, is dropped. So is a beat
+  // that arrives before its ID's address handshake or in the same cycle, which no memory may send.
+  assign hit = beat_valid && beat_accepted && id_accepted[beat_id] && id_valid[beat_id] && !id_done[beat_id];
   assign hit_route = id_burst[beat_id].route;
   assign hit_len = id_burst[beat_id].len;
   assign hit_count = id_count[beat_id];
@@ -268,20 +272,25 @@ module kt_dma_rd
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        id_valid[i]  <= 1'b0;
-        id_done[i]   <= 1'b0;
-        id_late[i]   <= 1'b0;
-        id_failed[i] <= 1'b0;
-        id_event[i]  <= 1'b0;
+        id_valid[i]    <= 1'b0;
+        id_accepted[i] <= 1'b0;
+        id_done[i]     <= 1'b0;
+        id_late[i]     <= 1'b0;
+        id_failed[i]   <= 1'b0;
+        id_event[i]    <= 1'b0;
       end else if (id_alloc[i]) begin
-        id_valid[i]  <= 1'b1;
-        id_done[i]   <= 1'b0;
-        id_late[i]   <= 1'b0;
-        id_failed[i] <= 1'b0;
-        id_event[i]  <= 1'b0;
+        id_valid[i]    <= 1'b1;
+        id_accepted[i] <= 1'b0;
+        id_done[i]     <= 1'b0;
+        id_late[i]     <= 1'b0;
+        id_failed[i]   <= 1'b0;
+        id_event[i]    <= 1'b0;
       end else begin
         if (id_done[i] && !id_event[i]) begin
           id_valid[i] <= 1'b0;
+        end
+        if (ar_taken) begin
+          id_accepted[i] <= 1'b1;
         end
         // A final beat without RLAST ends the burst for its job, but the memory may still send
         // beats on the ID, so the ID is kept until the beat with RLAST as after a timeout.
