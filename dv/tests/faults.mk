@@ -9,3 +9,16 @@ TOP_TESTS += $(FAULT_TOP_TESTS)
 
 $(addprefix test-,$(FAULT_TOP_TESTS)): test-%: $(TOP_TB_DEP)
 	$(TOP_RUN) +test=$*
+
+# At these seeds the memory model sends a stray beat on the ID of a burst whose address still
+# waits for ARREADY, which the read manager must drop as well.
+STRAY_SEED_TESTS := top_stray_beat_s11 top_stray_beat_s12
+
+TOP_TESTS += $(STRAY_SEED_TESTS)
+
+.PHONY: $(addprefix test-,$(STRAY_SEED_TESTS))
+
+test-top_stray_beat_s11: SEED = 11
+test-top_stray_beat_s12: SEED = 12
+$(addprefix test-,$(STRAY_SEED_TESTS)): $(TOP_TB_DEP)
+	$(TOP_RUN) +test=top_stray_beat
