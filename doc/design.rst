@@ -1142,10 +1142,10 @@ Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` 
      - +331.7 / +1,373.0 ps, TNS 0 / 0
      - +38.5 / +12.3 ps, TNS 0 / 0
    * - ``kt_dma_rd_flat`` (1,024-bit data), current RTL
-     - 18,124 (0)
-     - 19,274 nets, 0 open, 0 rule errors
-     - +1,801.1 / +2,165.0 ps, TNS 0 / 0
-     - +53.7 / +31.7 ps, TNS 0 / 0
+     - 18,205 (0)
+     - 19,355 nets, 0 open, 0 rule errors
+     - +1,787.4 / +2,152.1 ps, TNS 0 / 0
+     - +47.7 / +33.1 ps, TNS 0 / 0
    * - ``kt_ctl_flat`` (registers and job queue), current RTL
      - 28,566 (0)
      - 29,319 nets, 0 open, 0 rule errors
@@ -1337,7 +1337,7 @@ The two DMA managers, the registers with the job queue and the ingress were laid
      - 6.4%
      - 11,311 from ``smp_rsp_data`` into ``smp0_data``, 5,414 from ``chn_rsp_data`` into ``chan0_data``
 
-The read manager and the ingress hold more than 5% of their cells in hold buffers, and 90% of them sit between a wide read data port and the register that takes it without logic. The earliest clock arrival over both corners is that of BC (103.9 ps in the read manager, 332.9 ps in the ingress). At WC the tree reaches the registers between 193 and 201 ps and between 578 and 606 ps, so these inputs meet their registers about 90 and 245 ps later than their budgets assume, and the worst hold slack before the repair was -12.6 and -211.1 ps. ``syn/kt_dma_rd_flat.mk`` and ``syn/kt_ingress_flat.mk`` therefore count the port budgets per corner, as the scheduler does, and the table of units gives those layouts (``make pnr PNR_UNITS=<unit> JOBS=3``, 57 s and 0.5 GB for the read manager, 6.6 minutes and 4.3 GB for the ingress). The read manager then needs no hold buffer at all, and the ingress holds 4,664 (10 after the tree and 4,654 after global routing), 1.7% of its 276,900 cells. Setup at WC moved from +1,796.2 to +1,801.1 ps and from +1,370.4 to +1,323.4 ps.
+The read manager and the ingress hold more than 5% of their cells in hold buffers, and 90% of them sit between a wide read data port and the register that takes it without logic. The earliest clock arrival over both corners is that of BC (103.9 ps in the read manager, 332.9 ps in the ingress). At WC the tree reaches the registers between 193 and 201 ps and between 578 and 606 ps, so these inputs meet their registers about 90 and 245 ps later than their budgets assume, and the worst hold slack before the repair was -12.6 and -211.1 ps. ``syn/kt_dma_rd_flat.mk`` and ``syn/kt_ingress_flat.mk`` therefore count the port budgets per corner, as the scheduler does, and the table of units gives those layouts (``make pnr PNR_UNITS=<unit> JOBS=3``, 57 s and 0.5 GB for the read manager, 6.6 minutes and 4.3 GB for the ingress). The read manager then needs no hold buffer at all, and the ingress holds 4,664 (10 after the tree and 4,654 after global routing), 1.7% of its 276,900 cells. Setup at WC moved from +1,796.2 to +1,801.1 ps and from +1,370.4 to +1,323.4 ps. The read manager was laid out once more after the fix that drops a read beat arriving before or with its ID's address handshake (18,205 cells, setup +1,787.4 / +2,152.1 ps, hold +47.7 / +33.1 ps, again no hold buffer), and its row gives that layout.
 
 Equivalence of the routed units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1348,7 +1348,7 @@ The equivalence check (its target is in ``tools/README.rst``) is run with ``EQ_N
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset. The routed lane of the current RTL passes in 43 s with its synthesis on its 64 output bits, and in 37 s with the full claim. Its reference holds no unknown value.
 - ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles. The routed unit of the current RTL, laid out again with the same figures, passes in 10 s with its synthesis on its 2,741 output bits, and an earlier layout with the same figures passed the full claim in 10 s. Its reference holds no x, z or undriven finding, because the producer index is written under one enable with a two-way data select.
 - ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, on its 720 output bits. The routed write manager of the current RTL, laid out again with the same figures, passes in 4 s with its synthesis, and an earlier layout with the same figures passed the full claim in 6 s. Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the write data skid buffer (``u_w_skid``), at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
-- ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The routed read manager of the current RTL, with its port budgets per corner, passes in 5 s with its synthesis. A layout with one budget over both corners passed the full claim in 7 s. Its reference holds unknown constants of the same form, never loaded, in the request split registers (``split_valid``, ``split_addr``, ``split_beats`` and bits 5:0 of ``split_route``) and in ``id_code`` and ``id_detail`` of each of the 16 IDs.
+- ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The routed read manager of the current RTL, with its port budgets per corner and the fix for beats before the address handshake, passes in 4 s with its synthesis. A layout with one budget over both corners passed the full claim in 7 s. Its reference holds unknown constants of the same form, never loaded, in the request split registers (``split_valid``, ``split_addr``, ``split_beats`` and bits 5:0 of ``split_route``) and in ``id_code`` and ``id_detail`` of each of the 16 IDs.
 - ``EQ_UNIT=kt_precoder_flat``, the precoder with its two taps, with the same reset, on its 3,589 output bits and the 15,684 pins of its 234 RAM macros. The routed unit of the current RTL, with its hold margin, passes in 82 s with its synthesis. Its reference holds only the finding ``x Const``, which comes from flop arrays whose entries are written part by part under one index: the fields of ``slot_info`` and the shifts of ``slot_shift`` in ``kt_precoder`` and the two fields of ``key_queue`` in the channel tap. Every part of such an entry is written in the same cycle, so no unknown value is stored, and a copy of the sources with whole-entry writes gives a reference without the finding. The precoder without its taps passed the full claim in 110 s on the routed netlist of the current RTL, and on the earlier RTL its reference read an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM.
 - ``EQ_UNIT=kt_fetch_flat``, with the same reset, on its 3,335 output bits. The routed fetch unit passes in 4 s with its synthesis. Its reference holds unknown constants (finding ``x Const``) of the two-way form of the DMA managers, as the default of the selects by ``start`` and ``tile_end`` that load ``tiles_left``, ``tile_index``, ``tile_last``, ``chn_tile_addr`` and ``smp_tile_addr`` in the tile fetch, which are loaded only when one of the two is set.
 - ``EQ_UNIT=kt_chol_flat EQ_BOXES=kt_chol_core``, the whole Cholesky engine with the same reset, whose five cores are boxes compared at their pins (``make equiv EQ_UNIT=kt_chol_flat EQ_BOXES=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care JOBS=3``). The routed engine of the current RTL passes in 39 s and 1.7 GB with its synthesis, on 1,194 output bits and the 3,025 input pins of the five cores, and each core is proved on its own below. The reference holds the finding ``x Index`` at the response read ``core_x_data[core_of(read_unit)]`` in ``kt_chol.sv``, which selects one of the five cores with a 3-bit index, so the reference reads x at 5 to 7. ``core_of`` returns only 0 to 4, so the read cannot pass the end of the array in operation. In a copy of the RTL that selects the core's row without an index the finding was gone. The full claim has not been run on the engine.

@@ -6,7 +6,7 @@ Every open item of the block stands here with its reason, and each measured figu
 Failing tests
 -------------
 
-- Test ``top_promotion_rate`` fails, because a 24-RB job at 64 antennas and 8 layers with every step promoted takes 12,804 cycles against 12,321 in exact mode (3.9% more), and the test allows 1% more. The whole loss is in the job's last group. Its 12 subcarriers leave at 24 cycles each once their inverses are known, and the base inverse is in the store 139 cycles after the job's last subcarrier arrives, so the last one cannot leave before 139 + 12 x 24 = 427 cycles. The test allows 123 cycles on top of the 299 of exact mode, which is 422. No change inside the scheduler meets the test, and the trace of the group is in ``doc/design.rst`` (section "Scheduler"). Meeting it needs a shorter Cholesky latency for the base, a faster step engine, or Cholesky inverses computed ahead of the step result.
+- Test ``top_promotion_rate`` fails, because a 24-RB job at 64 antennas and 8 layers with every step promoted takes 13,823 cycles against 13,334 in exact mode at seed 1 (3.7% more, ``make test-top_promotion_rate``), and the test allows 1% more. On the RTL before the packer's larger gathers it took 12,804 cycles against 12,321 (3.9%), and the whole loss lay in the job's last group. Its 12 subcarriers leave at 24 cycles each once their inverses are known, and the base inverse was in the store 139 cycles after the job's last subcarrier arrived, so the last one could not leave before 139 + 12 x 24 = 427 cycles, against the 422 that the test allowed. That trace has not been repeated on this RTL. No change inside the scheduler meets the test, and the trace of the group is in ``doc/design.rst`` (section "Scheduler"). Meeting it needs a shorter Cholesky latency for the base, a faster step engine, or Cholesky inverses computed ahead of the step result.
 
 Missing features
 ----------------
@@ -16,7 +16,7 @@ No feature of the specification is missing from the default build. Every unit ru
 Targets not met or not measured
 -------------------------------
 
-- Adaptive mode with every step promoted is to run no slower than exact mode. On the full carrier it takes 121,614 cycles alone against 120,919 (0.57% more) and 119,835 cycles per slot for two slots back to back against 119,371 (0.39% more), so ``make perf`` fails on both comparisons. A 24-RB job takes 3.9% longer (``top_promotion_rate``, listed above). The other lines of ``make perf`` pass.
+- Adaptive mode with every step promoted is to run no slower than exact mode. On the full carrier it takes 121,614 cycles alone against 120,919 (0.57% more) and 119,835 cycles per slot for two slots back to back against 119,371 (0.39% more), so ``make perf`` fails on both comparisons. A 24-RB job takes 3.7% longer (``top_promotion_rate``, listed above). The other lines of ``make perf`` pass.
 - A 270-RB adaptive job at 64 antennas and 8 layers takes 175,692 cycles with one DFT-s-OFDM layer and 214,935 with two (``make perf``, design figures), against 119,630 per CP-OFDM slot of 273 RBs. The second layer adds 39,243 cycles, about one point per cycle, but the first adds about 56,000. The rest is close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles). That reading of the figures has not been measured.
 - An exact job at 32 antennas, 16 layers and 136 RBs takes 134,062 cycles (``make perf``, design figure), 82.1 cycles per subcarrier, against the Gram array's 41 and the 58 window words per subcarrier of the scheduler at 16 layers. The figure is close to the Cholesky interval C(U) = 82 of the cycle bound, but what sets it has not been traced.
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 20 ps to spare (``make synth``), but five units miss the clock on the unbuffered netlist, by up to 11,529.5 ps in the IDFT behind an inverter that drives 327 loads unbuffered (``make synth-paths``). The clock has not been timed on a layout of the full design. The figures per unit are in ``doc/design.rst`` (section "Synthesis of the units").
@@ -132,6 +132,9 @@ Tests
 - ``top_rlast`` turns off the RLAST assertion of the read-port checkers for its whole run, because the memory model breaks RLAST on purpose. The count of planted faults that reached the port is checked instead.
 - ``top_abort_wide`` places each timeout abort at the failing burst's address handshake plus ``TIMEOUT`` rather than observing it, and its check on reads of the aborted job fails only on reads after the job's status record, because the specification bounds no earlier ones. A late ``RLAST`` is not among its kinds of failure. ``top_rlast`` and the unit test ``dma_rd`` plant one, on jobs and bursts of their own.
 - ``top_precoder_backpressure``, ``top_precoder_abort`` and ``top_dfts_backpressure`` stop the write port far longer than the 10% of withheld ready that the cycle bound assumes. Every cycle in which the port stood still after a job's count had started is added to that job's bound, so these tests check the bound of the specification plus the stopped time.
+- ``top_port_fatal`` fails at seeds 19, 27, 30 and 52 of seeds 2 to 64 (``make test-top_port_fatal SEED=19``) with a status response one edge later than planned. The held status record there crosses a 4 KB page and goes out as two bursts, and the memory model, which answers out of order, returns the second burst's response first, so the response of the watched first burst comes one edge late. The two error log entries still meet within the test's window of two edges, and every byte is right. The test plans its edge from one burst, which is a limit of the test.
+- ``top_irq_race`` fails at seeds 11 and 13 of seeds 2 to 16 (``make test-top_irq_race SEED=11``), with the W1C write one edge after the event finding ``DONE`` still set. The test measures the edge of ``DONE`` once, on the first job, and reuses it for later jobs whose run times differ by a cycle. This reading has not been confirmed with a waveform.
+- The seed sweep before this release ran every top-level test at 5 to 65 further seeds (928 runs in the four-state simulator). Beside the two items above and ``top_promotion_rate`` it found one design fault, a stray read beat taken as the response of a burst whose address still waited for ``ARREADY``, which is fixed. ``top_stray_beat_s11`` and ``top_stray_beat_s12`` of ``make test`` run the stray-beat test at the two seeds that reach that case, and no directed phase of the test places a stray beat there on purpose.
 - ``top_precoder_abort`` cannot see the abort of its timeout kind at the ports, so it takes the abort to fall ``TIMEOUT`` cycles after the failing burst's address handshake and cuts the write port's stop pieces so that this cycle lies inside one, at least 100 cycles from either end. A handshake more than about 3,900 cycles before the port stops could not be placed that way, and the test then fails. Seeds 1 to 10 pass (``make test-top_precoder_abort SEED=n``).
 - In ``top_precoder`` at ``SEED=3`` the first job (32 antennas, 16 layers, 4 RBs) took 16,761 cycles against its cycle bound of 17,408 (96.3%), because its four RBs now form one packer group and the whole drain follows the last beat. It took 16,609 cycles (95.4%) with groups of two RBs. A short 16-layer job with more write backpressure could exceed the bound.
 - The scratch fence monitor counts a scratch write burst as answered once its address is ``TIMEOUT`` cycles old, while the block times the response from the burst's last data beat. A scratch read issued in between is not reported.
