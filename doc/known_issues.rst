@@ -59,7 +59,7 @@ Synthesis:
 Netlist simulation:
 
 - Only ``top_smoke`` at seed 1 has run on the netlist of ``make netlist`` (``make netlist-test``, passed on this RTL). The netlist build of the top testbench has no RE monitor and no bound checkers, so it checks the ports only, not the equalized symbols, the RE count per job or the error bound. The full-size netlist has not been simulated.
-- The synthesis of ``make netlist`` made 3,183 register bits constant on this RTL. Those that no reset sets are taken to power up at that constant, so ``make netlist-xstart`` does not see them start unknown. The RTL X-start check (``make test-top_xstart``) starts them unknown and passes.
+- The synthesis of ``make netlist`` made 3,182 register bits constant on this RTL. Those that no reset sets are taken to power up at that constant, so ``make netlist-xstart`` does not see them start unknown. The RTL X-start check (``make test-top_xstart``) starts them unknown and passes.
 
 Weaknesses
 ----------
