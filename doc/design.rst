@@ -960,9 +960,9 @@ Synthesis of the units
 
 The full-size run and its table below were taken on the RTL of this release, and so were the demapper's and the packer's unit runs. The other unit runs of this section and the figures of the two sections before it were taken on the RTL before the packer's gathers of floor(64 / U) RBs, the scheduler's 1,024-word window banks and the removal of every read past the end of an array. They have not been taken again on the current RTL, and ``doc/known_issues.rst`` lists what is open.
 
-``make synth`` on the full-size default build (``rtl/kt_mud.f``, ``TOP=kt_mud``), with every unit including the IDFT, the transform pass, the precoder export and its taps, and the small-matrix engine with equalization and steps on one array, gives 4,858,514 cells (833,477 registers) and 1.08 mm^2 of cell and macro area on the RTL of this release. By the synthesis estimate, which counts wires, the clock tree and the buffers that layout adds, it meets 3,125 ps at the slow corner with 20 ps to spare. The latest path of the estimate is the final sum of a dot-product lane of the small-matrix engine (``u_sme.g_lane[0].u_dot.sum_q[40]``). The run took 9.2 minutes and 16.0 GB with ``JOBS=3``. On the earlier RTL the same run gave 4,848,727 cells, 1.05 mm^2 and 102 ps to spare, in 14.8 minutes and 17.6 GB.
+``make synth`` on the full-size default build (``rtl/kt_mud.f``, ``TOP=kt_mud``), with every unit including the IDFT, the transform pass, the precoder export and its taps, and the small-matrix engine with equalization and steps on one array, gives 4,865,754 cells (833,513 registers) and 1.08 mm^2 of cell and macro area on the RTL of this release with the read manager's fix. By the synthesis estimate, which counts wires, the clock tree and the buffers that layout adds, it meets 3,125 ps at the slow corner with 69 ps to spare. The latest path of the estimate is the final sum of a dot-product lane of the small-matrix engine (``u_sme.g_lane[2].u_dot.sum_i[40]``). The run took 11.4 minutes and 17.9 GB with ``JOBS=4``. Before the fix the same run gave 4,858,514 cells and 20 ps to spare, and its netlist missed the clock in five units, the small-matrix engine by 49.6 ps and the precoder by 19.6 ps among them, which shows the spread of synthesis results between runs. On the earlier RTL it gave 4,848,727 cells, 1.05 mm^2 and 102 ps to spare.
 
-Timed on the netlist itself with ideal clocks and unbuffered nets, five units miss the clock, and every other unit and the ports meet it. ``make synth-paths`` times that netlist again and reports the path to the worst endpoint of every instance of the top (7.1 minutes and 4.1 GB). Endpoints are register data pins, RAM macro inputs and output ports, grouped by the instance that holds them, and the two generate blocks of the top are split into their instances. The arbiters and the transform mux hold only their grant registers, so their logic shows up in the paths of the units around them.
+Timed on the netlist itself with ideal clocks and unbuffered nets, three units miss the clock, and every other unit and the ports meet it. ``make synth-paths`` times that netlist again and reports the path to the worst endpoint of every instance of the top (about 7 minutes and 4.1 GB). Endpoints are register data pins, RAM macro inputs and output ports, grouped by the instance that holds them, and the two generate blocks of the top are split into their instances. The arbiters and the transform mux hold only their grant registers, so their logic shows up in the paths of the units around them.
 
 .. list-table::
    :header-rows: 1
@@ -971,64 +971,64 @@ Timed on the netlist itself with ideal clocks and unbuffered nets, five units mi
      - Netlist slack
      - Worst path and cause
    * - ``g_idft.u_dfts_pass`` (transform pass and IDFT)
-     - -11,529.5 ps
-     - From the IDFT's token register (``u_idft.token[67]``) into the shift select of the first stage's banks (``bank_shift``). One inverter of the smallest size drives 327 loads (1,711 fF) unbuffered and takes 10.9 ns to switch. Synthesis reports six nets that drive many register pins, one of them 440 pins in the first stage, and leaves their buffers to layout. The routed transform pass meets setup with +387.5 ps at WC (section "Layout of the units").
+     - -12,190.2 ps
+     - From the IDFT's token register (``u_idft.token[44]``) into the shift select of the first stage's banks (``bank_shift``). One inverter of the smallest size drives 328 loads unbuffered. Synthesis reports six nets that drive many register pins, one of them 440 pins in the first stage, and leaves their buffers to layout. The routed transform pass meets setup with +331.7 ps at WC (section "Layout of the units").
    * - ``u_bp_sched``
      - -2,567.2 ps
-     - From a window write address of the input stage (``u_input.port_addr[6]``) into the write address pins of the window macros. One inverter of the smallest size drives 160 macro pins (871 fF) unbuffered and takes 5.6 ns. The routed scheduler meets setup with +1,129.2 ps at WC.
+     - From a window write address of the input stage (``u_input.port_addr[6]``) into the write address pins of the window macros. One inverter of the smallest size drives 160 macro pins unbuffered. The routed scheduler meets setup with +1,129.2 ps at WC.
    * - ``g_precoder.u_chan_tap``
-     - -451.1 ps
-     - From the read pointer of the tap's RAM FIFO (``u_fifo.g_ram.rd_ptr[0]``) into the pointer's next value (``rd_ptr[2]``). One inverter of the smallest size drives 70 loads (372 fF) unbuffered and takes 2.4 ns, and the increment follows. The routed precoder with its taps meets setup with +563.8 ps at WC.
-   * - ``u_sme``
-     - -49.6 ps
-     - The final sum of a dot-product lane (``g_lane[1].u_dot``, ``quad_i3[3][0]`` to ``sum_i[40]``), a ripple chain of 40 adder cells among 81. The estimate accepts it. The routed small-matrix engine meets setup with +414.3 ps at WC.
-   * - ``g_precoder.u_precoder``
-     - -19.6 ps
-     - A product of the MAC lanes (``u_mac.x_row[343]`` to ``u_mac.products[2061]``), a ripple chain of 22 adder cells among 47. The routed precoder meets setup with +604.3 ps at WC.
-   * - ``u_demap``
-     - +33.8 ps
-     - Partial products of a lane (``g_lane[3]``, ``weight5`` to ``part6``).
+     - -440.7 ps
+     - From the write pointer of the tap's RAM FIFO (``u_fifo.g_ram.wr_ptr[0]``) into the pointer's next value, behind one inverter of the smallest size with 70 loads. The routed precoder with its taps meets setup with +563.8 ps at WC.
    * - ``u_chol``
-     - +40.0 ps
+     - +70.4 ps
      - A split product in the factorization of core 1 (``u_factor.r8`` to ``u_factor.part9``).
+   * - ``u_demap``
+     - +85.0 ps
+     - Partial products of a lane (``g_lane[2]``, ``weight5`` to ``part6``).
    * - ``u_gram``
-     - +166.5 ps
-     - Into the diagonal of the scaling stage (``u_scale.finish_bank`` to ``u_scale.a_diag``), a ripple chain of 37 adder cells among 50.
+     - +89.9 ps
+     - Into the diagonal of the scaling stage (``u_scale.finish_bank`` to ``u_scale.a_diag``), a ripple chain of 37 adder cells among 51.
+   * - ``g_precoder.u_precoder``
+     - +130.8 ps
+     - A product of the MAC lanes (``u_mac.x_row`` to ``u_mac.products``).
+   * - ``u_sme``
+     - +154.9 ps
+     - From a stored upper row of the step engine's loader into a square of the initializer (``u_init.square1``).
    * - ``u_pack``
-     - +188.4 ps
+     - +270.2 ps
      - The statistics product (``u_stat.operand_count_q`` to ``u_stat.product_q``).
    * - ``u_tile_fetch``
-     - +724.3 ps
+     - +718.3 ps
      - The 40-bit sample address increment (``smp_addr``).
-   * - ``u_regs``
-     - +791.5 ps
-     - From the input ``apb_pstrb[0]`` into the error log (``log_mem``).
-   * - ``u_ingress``
-     - +1,044.9 ps
-     - Within the stream stage, from ``u_stream.sc.flags`` to ``u_stream.sc.y``.
    * - ``g_precoder.u_inv_tap``
-     - +1,088.2 ps
+     - +756.3 ps
      - From the read pointer of the scheduler's feed FIFO into the fork state of the tap (``u_fork.second_taken``).
    * - ``u_job_queue``
-     - +1,139.9 ps
+     - +839.4 ps
      - From a descriptor word into the descriptor check (``u_desc_check.s1_qmax``).
-   * - ``u_dma_wr``
-     - +1,159.2 ps
-     - From the input ``wr_wready`` into the W skid buffer.
-   * - ``u_dma_smp``
-     - +1,281.1 ps
-     - From the job queue's abort flags into an ID timer.
-   * - ``u_dma_chn``
-     - +1,305.7 ps
-     - From the job queue's fetch index into the split address.
-   * - ``g_idft.u_dfts_mux``, ``u_chn_arb``, ``g_idft.u_smp_arb``
-     - +2,063.5, +2,328.0 and +2,776.6 ps
-     - Into the grant registers, from the units that request.
+   * - ``u_regs``
+     - +846.0 ps
+     - From the input ``apb_pstrb[0]`` into the error log (``log_mem``).
    * - Ports
-     - +879.6 ps
+     - +877.1 ps
      - From the input ``apb_pstrb[0]`` to ``apb_pslverr``.
+   * - ``u_dma_chn``
+     - +1,292.2 ps
+     - From the job queue's fetch index into the split address.
+   * - ``u_ingress``
+     - +1,373.9 ps
+     - Within the stream stage, from ``u_stream.sc.flags`` to ``u_stream.sc.y``.
+   * - ``u_dma_wr``
+     - +1,423.2 ps
+     - From the error event flags into the service post register.
+   * - ``u_dma_smp``
+     - +1,495.0 ps
+     - From the ID of a read beat into an ID timer.
+   * - ``g_idft.u_dfts_mux``, ``u_chn_arb``, ``g_idft.u_smp_arb``
+     - +2,078.4, +2,309.2 and +2,747.0 ps
+     - Their grant registers.
 
-The misses are set by fan-out on unbuffered nets and by ripple chains that the estimate accepts, which layout buffers and resizes. ``make synth`` lists the ten worst paths of the netlist, all in the IDFT behind the same inverter.
+The misses are set by fan-out on unbuffered nets and by ripple chains that the estimate accepts, which layout buffers and resizes. ``make synth`` lists the ten worst paths of the netlist, all in the IDFT.
 
 Each unit below was also synthesized alone, with the command in its row. Such a run has its own synthesis estimate, and the netlist figure is the worst slack of the unit timed with ideal clocks and unbuffered nets.
 

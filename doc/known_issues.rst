@@ -19,7 +19,7 @@ Targets not met or not measured
 - Adaptive mode with every step promoted is to run no slower than exact mode. On the full carrier it takes 121,614 cycles alone against 120,919 (0.57% more) and 119,835 cycles per slot for two slots back to back against 119,371 (0.39% more), so ``make perf`` fails on both comparisons. A 24-RB job takes 3.7% longer (``top_promotion_rate``, listed above). The other lines of ``make perf`` pass.
 - A 270-RB adaptive job at 64 antennas and 8 layers takes 175,692 cycles with one DFT-s-OFDM layer and 214,935 with two (``make perf``, design figures), against 119,630 per CP-OFDM slot of 273 RBs. The second layer adds 39,243 cycles, about one point per cycle, but the first adds about 56,000. The rest is close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles). That reading of the figures has not been measured.
 - An exact job at 32 antennas, 16 layers and 136 RBs takes 134,062 cycles (``make perf``, design figure), 82.1 cycles per subcarrier, against the Gram array's 41 and the 58 window words per subcarrier of the scheduler at 16 layers. The figure is close to the Cholesky interval C(U) = 82 of the cycle bound, but what sets it has not been traced.
-- The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 20 ps to spare (``make synth``), but five units miss the clock on the unbuffered netlist, by up to 11,529.5 ps in the IDFT behind an inverter that drives 327 loads unbuffered (``make synth-paths``). The clock has not been timed on a layout of the full design. The figures per unit are in ``doc/design.rst`` (section "Synthesis of the units").
+- The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 69 ps to spare (``make synth``), but three units miss the clock on the unbuffered netlist, by up to 12,190.2 ps in the IDFT behind an inverter that drives 328 loads unbuffered (``make synth-paths``). The clock has not been timed on a layout of the full design. The figures per unit are in ``doc/design.rst`` (section "Synthesis of the units").
 - The cost of the precoder export has not been measured on equal channels. With the export on both jobs ``make perf`` measures 119,739 cycles per slot against 119,630 without it, but its two jobs draw channels of their own (531 and 586 steps promoted against 0 and 4), so the two figures do not compare like for like.
 - ``sched:progress`` of ``make formal`` takes about 400 s of CPU, above the five minutes aimed at for one task.
 - The top-level coverage runs of ``.ci/run`` start only once every unit run has started, so on a machine with many cores they may leave a tail behind the other steps. In the two-core run of ``README.rst`` the two cores stayed busy throughout, and the tail has not been measured on eight cores. The ``top_min`` coverage build compiles at -O0 for three short runs (about 220 s of CPU), because its top parameters differ from those of the default testbench and it cannot share that build.
@@ -48,8 +48,7 @@ Equivalence:
 
 Synthesis:
 
-- Five units of the full-size ``make synth`` miss the clock on the unbuffered netlist: the transform pass with the IDFT (-11,529.5 ps), the scheduler (-2,567.2 ps), the precoder's channel tap (-451.1 ps), the small-matrix engine (-49.6 ps) and the precoder (-19.6 ps), each with its worst path from ``make synth-paths``. The first two are set by one inverter that drives 327 and 160 loads unbuffered, the engine and the precoder by ripple chains that the estimate accepts. The routed transform pass, scheduler, small-matrix engine and precoder meet setup on this RTL.
-- The precoder's channel tap misses by 451.1 ps in the full-size netlist, from the read pointer of its RAM FIFO behind one inverter with 70 loads. The routed precoder with its taps meets setup with +563.8 ps at WC (``make pnr PNR_UNITS=kt_precoder_flat``).
+- Three units of the full-size ``make synth`` miss the clock on the unbuffered netlist: the transform pass with the IDFT (-12,190.2 ps), the scheduler (-2,567.2 ps) and the precoder's channel tap (-440.7 ps), each with its worst path from ``make synth-paths``. Each is set by one inverter of the smallest size that drives 328, 160 and 70 loads unbuffered. The routed transform pass, scheduler and precoder with its taps meet setup on this RTL. In the run before the read manager's fix the small-matrix engine and the precoder missed too, by 49.6 and 19.6 ps on ripple chains that the estimate accepts, so such small misses come and go between runs.
 - The small-matrix engine synthesized alone misses the clock on its netlist by 149.4 ps (TNS -1,356.7 ps) on 34 endpoints, all in the first product and shift of the gain (``make synth TOP=kt_sme_flat RTL_F=syn/kt_sme_flat.f``). Its estimate meets the clock and its layout meets setup.
 - The packer synthesized alone misses the clock on its netlist by 336.4 ps from its context port and by 211.4 ps from a register, in the context select and the sum of the LLR base (``make synth TOP=kt_pack_flat RTL_F=syn/kt_pack_flat.f`` and ``make synth-paths TOP=kt_pack_flat`` on this RTL). Its estimate (+47 ps) and its layout meet it. In the full-size run the packer meets the clock on its netlist with +188.4 ps.
 - The unit runs of ``make synth`` in ``doc/design.rst`` other than the demapper's and the packer's were taken on the earlier RTL. Several predate even the earlier RTL of the unit layouts. The small-matrix engine row of the unit table was taken on the equalization engine alone, the step engine row behind a wrapper that the shared array has since removed, and the transform pass run on the 21-bit IDFT. The whole IDFT with 23-bit values has been synthesized only inside the full-size run.
