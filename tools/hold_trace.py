@@ -223,7 +223,7 @@ def main():
         return found or {("beyond depth", None)}
 
     # Nearest timing end points ahead of a net, through logic cells.
-    def ends_of(net, skip_hold=True):
+    def ends_of(net):
         found = set()
         frontier = [net]
         seen = set()
