@@ -76,10 +76,18 @@ def main():
         return 1
 
     # A layout with rule errors or open nets is not finished, whatever its timing.
+    status = 0
     if figures["drc_errors"] != 0 or figures["antenna_nets"] != 0 or figures["open_nets"] != 0:
         print("layout has routing rule or antenna errors or open nets")
-        return 1
-    return 0
+        status = 1
+
+    # signoff timing at both corners
+    for key in CORNER_KEYS:
+        value = corner_values[key]
+        if (key.split("_")[1] == "ws" and value < 0) or (key.split("_")[1] == "tns" and value != 0):
+            print(f"timing not met: {key} {value}")
+            status = 1
+    return status
 
 
 if __name__ == "__main__":
