@@ -345,11 +345,11 @@ Stage
 
 4. ``E_(s+1) = E_s - h + g_r``.
 
-Here ``round(v)`` is ``floor(v + 0.5)`` of a real value, ``c(r, e) = (round(2^19 cos(2 pi e / r)), round(2^19 sin(2 pi e / r)))`` is a butterfly root in Q1.19, and g_r is the smallest integer with ``r sqrt(2) <= 2^(g_r)``, so g is 2 for radix 2, 3 for radices 3 to 5 and 4 for radices 6 to 10. A padding stage (radix 1) has g = 0 and writes its shifted input unchanged.
+Here ``round(v)`` is ``floor(v + 0.5)`` of a real value, ``c(r, e) = (round(2^19 cos(2 pi e / r)), round(2^19 sin(2 pi e / r)))`` is a butterfly root in Q1.19, and g_r is the smallest integer with ``r sqrt(2) <= 2^(g_r)``, so g is 2 for radix 2, 3 for radices 3 to 5 and 4 for radices 6 to 10. A padding stage (radix 1) has g = 0 and rounds its output in step 3 like any other stage, so ``X_0`` is ``a_p`` where I and Q both lie in ``[-2^20, 2^20)`` and ``4 rne(a_p, 2)`` otherwise.
 
 ``rne(x, s) = floor((x + 2^(s-1) - 1 + b) / 2^s)``, with b bit s of x, rounds half to even. It is used for the butterfly outputs only, because sums over the roots 1, -1, j and -j have 19 zero low bits, and rounding half up would then bias the DC output by several LSB at M = 3,240.
 
-Step 3 keeps every value of B within 21 bits or at a multiple of 4, so a buffer word of 43 bits holds it exactly. Only values with I or Q of at least 2^20 in magnitude, a quarter of the 23-bit range, take the coarse step, and every other value is rounded to 2^-22 of the range. A frame with one large peak, such as an output that saturates far beyond 16 bits, therefore does not coarsen the rounding of the rest. The rule also holds for the value ``a_p`` that a padding stage writes, which it leaves unchanged.
+Step 3 keeps every value of B within 21 bits or at a multiple of 4, so a buffer word of 43 bits holds it exactly. Only values with I or Q of at least 2^20 in magnitude, a quarter of the 23-bit range, take the coarse step, and every other value is rounded to 2^-22 of the range. A frame with one large peak, such as an output that saturates far beyond 16 bits, therefore does not coarsen the rounding of the rest. The rule holds for the output of a padding stage as well.
 
 With these shifts no value can overflow: ``|a_p| <= 2^22``, z fits 24 bits, every sum fits 46 bits and ``|X_q| <= 0.89 * 2^22`` at radices 2 to 10, so B never saturates. The frame exponent stays within -84 to 9.
 

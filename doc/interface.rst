@@ -82,12 +82,12 @@ Each AXI4 manager drives ``ARID/AWID``, ``ADDR``, ``LEN``, ``SIZE``, ``BURST``, 
 Reset
 -----
 
-While ``rst_n`` is low, every VALID and every READY output and ``apb_pready`` are low, so no port accepts a transfer. Reset clears every register, queue pointer, context, counter and error log entry. Outstanding AXI transactions are abandoned: a response that arrives after reset is not expected, so the memory system must be reset together with the block, as AXI requires. Reset does not change memory. A job in flight at reset has no status record and some of its outputs may have been written. The first cycle after ``rst_n`` rises accepts APB accesses.
+Every VALID and every READY output is low from the first rising clock edge at which ``rst_n`` is low, because the reset is synchronous, and ``apb_pready`` is low while ``rst_n`` is low, so no port accepts a transfer. ``rst_n`` low at one rising edge is a complete reset, and no longer reset is needed. Reset clears every register, queue pointer, context, counter and error log entry. Outstanding AXI transactions are abandoned: a response that arrives after reset is not expected, so the memory system must be reset together with the block, as AXI requires. Reset does not change memory. A job in flight at reset has no status record and some of its outputs may have been written. The first cycle after ``rst_n`` rises accepts APB accesses.
 
 Registers
 ---------
 
-The registers are 32 bits wide at word addresses. A write honours ``PSTRB``. An access to an address not listed returns ``PSLVERR`` (a read returns zero and a write changes nothing), as does a write to a read-only register. Every access completes with ``PREADY`` asserted in its first access cycle, so the block adds no wait states.
+The registers are 32 bits wide at word addresses. A write honours ``PSTRB``, except a write of ``ERRLOG_POP``, which removes the oldest entry whatever its ``PSTRB``. An access to an address not listed returns ``PSLVERR`` (a read returns zero and a write changes nothing), as do a write to a read-only register and a read of the write-only ``ERRLOG_POP``. Every access completes with ``PREADY`` asserted in its first access cycle, so the block adds no wait states.
 
 .. list-table::
    :header-rows: 1
@@ -181,19 +181,19 @@ The registers are 32 bits wide at word addresses. A write honours ``PSTRB``. An 
      - RO
      - status records with a code other than OK
 
-``irq`` is high while any bit of ``IRQ_STATUS`` and its enable are both set. ``RING_BASE_*`` and ``RING_SIZE`` accept writes only while ``ENABLE`` is low and ``STAT.BUSY`` is low; a write at another time returns ``PSLVERR`` and changes nothing. An accepted write of ``RING_SIZE`` sets ``PROD_IDX`` and ``CONS_IDX`` to zero, so a resized ring starts empty at index 0. A write of ``PROD_IDX`` at or above ``RING_SIZE``, of ``RING_SIZE`` outside 2 to 4096, or of zero to ``TIMEOUT`` returns ``PSLVERR`` and changes nothing. Bits outside the fields are ignored on write and read as zero. An empty error log reads zero in every entry field.
+``irq`` is registered. It is high while any bit of ``IRQ_STATUS`` and its enable are both set, and it changes in the same cycle as ``IRQ_STATUS``, but a write of ``IRQ_ENABLE`` reaches it one cycle later. ``RING_BASE_*`` and ``RING_SIZE`` accept writes only while ``ENABLE`` is low and ``STAT.BUSY`` is low; a write at another time returns ``PSLVERR`` and changes nothing. An accepted write of ``RING_SIZE`` sets ``PROD_IDX`` and ``CONS_IDX`` to zero, so a resized ring starts empty at index 0. A write of ``PROD_IDX`` at or above ``RING_SIZE``, of ``RING_SIZE`` outside 2 to 4096, or of zero to ``TIMEOUT`` returns ``PSLVERR`` and changes nothing. Bits outside the fields are ignored on write and read as zero. An empty error log reads zero in every entry field.
 
 Descriptor ring
 ---------------
 
-The ring holds ``RING_SIZE`` descriptors of 256 bytes at ``RING_BASE + 256 i``. The ring is empty when ``PROD_IDX`` equals ``CONS_IDX``, and software keeps at most ``RING_SIZE - 1`` descriptors in it. While ``ENABLE`` is high and not halted, the block fetches descriptors in ring order from ``CONS_IDX`` up to ``PROD_IDX``, at most four ahead of the oldest unfinished job, over the channel port. A descriptor is read once. ``CONS_IDX`` advances by one, modulo ``RING_SIZE``, when the status record of the descriptor at ``CONS_IDX`` has its write response. Jobs finish strictly in ring order.
+The ring holds ``RING_SIZE`` descriptors of 256 bytes at ``RING_BASE + 256 i``. The ring is empty when ``PROD_IDX`` equals ``CONS_IDX``, and software keeps at most ``RING_SIZE - 1`` descriptors in it. While ``ENABLE`` is high and not halted, the block fetches descriptors in ring order from ``CONS_IDX`` up to ``PROD_IDX``, with at most four descriptors fetched and not yet finished, the oldest included, over the channel port. A descriptor is read once. ``CONS_IDX`` advances by one, modulo ``RING_SIZE``, when the status record of the descriptor at ``CONS_IDX`` has its write response. Jobs finish strictly in ring order.
 
 Clearing ``ENABLE`` stops fetching new descriptors. Jobs already fetched run to completion.
 
 Descriptor layout
 ~~~~~~~~~~~~~~~~~
 
-All fields are little-endian 32-bit words. Bytes 0x80 to 0xFF are not read.
+All fields are little-endian 32-bit words. Bytes 0x80 to 0xFF are not read. Bits outside every field are ignored, and so are the fields that the job's mode, U or waveform does not use (S, the Neumann terms, the initializer, ``ALPHA``, and the modulation codes and waveform bits of layers at or above U). The exception is ``CFG`` bits 31:18, which check 1 covers.
 
 .. list-table::
    :header-rows: 1
@@ -458,7 +458,7 @@ The SINR sum of a layer adds the layer's post-equalization SINR in unsigned Q16.
      - a descriptor check failed (detail gives which)
    * - 2
      - ``UNSUPPORTED``
-     - the descriptor asks for a part not built
+     - the descriptor asks for a part not built (detail 0)
    * - 3
      - ``ABORTED``
      - a read of the job returned SLVERR (detail 1) or DECERR (detail 2), or a read burst saw no beat for ``TIMEOUT`` cycles (detail 3). The address is the burst's start address
@@ -470,20 +470,20 @@ The SINR sum of a layer adds the layer's post-equalization SINR in unsigned Q16.
      - a write of the job returned SLVERR or DECERR (detail 1, 2) or no response for ``TIMEOUT`` cycles (detail 3). The detail is the largest of the job's failed writes and the address is the start address of the job's first failed burst, as defined under Errors and aborts. Every write of the job was still issued
    * - 6
      - ``DESC_READ_ERROR``
-     - the descriptor fetch returned an error or timed out. No status record is written, because the status address is unknown. The code appears in the error log only
+     - the descriptor fetch failed (Errors and aborts). No status record is written, because the status address is unknown. The code appears in the error log only
 
 Errors and aborts
 -----------------
 
 A read error, a read timeout or a sequence error aborts the job. The block issues no further reads for it, discards the beats of its bursts still in flight, drops every token of the job in every unit, and writes its status record once no unit holds any token of the job. Later jobs, whether already in flight or not, are not disturbed and complete normally. An aborted job's context is freed only after its status has its write response and no unit holds a token of the job, so its tag cannot be reused while any of its data is in flight.
 
-A read burst that times out is counted as ended for its job, but its ID stays reserved until its response arrives, and that late response is discarded. A read burst whose final beat comes without ``RLAST`` is handled the same way: it ends for its job with ``SEQUENCE_ERROR`` detail 2, its ID stays reserved until a beat with ``RLAST`` arrives on that ID, and every beat up to that one is discarded. It then counts as a timed-out burst for the fatal port event below. Write address, write data and write response waits are timed out in the same way. A timed-out write response marks the job ``WRITE_ERROR`` and its ID stays reserved until the response arrives. When all 16 IDs of a port are reserved by timed-out bursts for ``TIMEOUT`` cycles, the port is unusable: the block logs a fatal entry, sets ``FATAL`` and halts. The fatal entry belongs to no job. It has code ``ABORTED``, detail 3, job ID 0 and address 0, and it is logged once for each spell in which every ID stays reserved.
+A read burst that times out is counted as ended for its job, but its ID stays reserved until its response arrives, and that late response is discarded. A read burst whose final beat comes without ``RLAST`` is handled the same way: it ends for its job with ``SEQUENCE_ERROR`` detail 2, its ID stays reserved until a beat with ``RLAST`` arrives on that ID, and every beat up to that one is discarded. It then counts as a timed-out burst for the fatal port event below. Write address, write data and write response waits are timed out in the same way. A timed-out write response marks the job ``WRITE_ERROR`` and its ID stays reserved until the response arrives. When all 16 IDs of a port are reserved by timed-out bursts for ``TIMEOUT`` cycles, the port is unusable: the block logs a fatal entry, sets ``FATAL`` and halts. The fatal entry belongs to no job. It has code ``ABORTED`` for a read port and ``WRITE_ERROR`` for the write port, detail 3, job ID 0 and address 0, and it is logged once for each spell in which every ID stays reserved.
 
-A write burst waits on the memory while its address is presented and not accepted, while a W beat of its own or of an earlier burst is presented and not accepted, and from the acceptance of its address and last beat until its response arrives. The wait restarts at the burst's address handshake and, until its last beat is accepted, at every W handshake. A burst whose wait reaches ``TIMEOUT`` cycles fails with detail 3. A held W beat therefore fails its own burst and every later burst whose data waits behind it, each ``TIMEOUT`` cycles after its own wait began, and a later burst whose address was accepted never fails before the burst that owns the beat. The first failed burst of a job is the one that failed first, and of bursts that fail in the same cycle the one whose address was issued first. A burst fails with its error response in the cycle after the response handshake, and with a timeout in the cycle its wait reaches ``TIMEOUT``. When a held W beat is the only fault, it is the burst that owns the beat.
+A write burst waits on the memory while its address is presented and not accepted, while a W beat of its own or of an earlier burst is presented and not accepted, and from the acceptance of its address and last beat until its response arrives. The wait restarts at the burst's address handshake and, until its last beat is accepted, at every W handshake. A burst whose wait reaches ``TIMEOUT`` cycles fails with detail 3. A held W beat therefore fails its own burst and every later burst whose data waits behind it, each ``TIMEOUT`` cycles after its own wait began, and a later burst whose address was accepted never fails before the burst that owns the beat. The first failed burst of a job is the one that failed first, and of bursts that fail in the same cycle the one whose address was issued first. A burst fails with its error response in the cycle after the response handshake, and with a timeout in the cycle its wait reaches ``TIMEOUT``. A read beat or write response that comes exactly ``TIMEOUT`` cycles after the handshake that started its wait may be taken or may time out. When a held W beat is the only fault, it is the burst that owns the beat.
 
 While the queue is halted, for any of the reasons in this section, the block fetches no descriptor, starts no job from its context and queues no new write. Writes that the write manager had already queued before the halt are still issued on the port. A job that started before the halt goes on with its reads and its equalization, and its writes wait for ``HALT_CLEAR``. After an unusable port, software is expected to reset the block together with the memory system, because the reserved IDs are freed only by their late responses.
 
-A descriptor fetch that fails leaves the descriptor's own fields unknown. The job then ends with code ``DESC_READ_ERROR``, an error log entry and a ``FATAL`` interrupt, and the queue halts without writing a status record, since no valid status address is known. ``CONS_IDX`` does not advance past that descriptor. Software repairs the ring, clears the halt and the block fetches the same descriptor again.
+A descriptor fetch fails on an error response, a timeout, or an ``RLAST`` that comes early or is missing, and it leaves the descriptor's own fields unknown. Its ``DESC_READ_ERROR`` log entry has job ID 0, the descriptor's address and the detail of the failed read: 1 for SLVERR or an early ``RLAST``, 2 for DECERR or a missing ``RLAST``, 3 for a timeout. Details 1 and 2 therefore do not tell an error response from a broken ``RLAST`` here. The job then ends with code ``DESC_READ_ERROR``, an error log entry and a ``FATAL`` interrupt, and the queue halts without writing a status record, since no valid status address is known. ``CONS_IDX`` does not advance past that descriptor. Software repairs the ring, clears the halt and the block fetches the same descriptor again.
 
 A status write that fails (error response or timeout) adds one error log entry and sets ``FATAL``, and the queue halts before the next job's first write. The entry has code ``WRITE_ERROR``, the detail of the status write (1 SLVERR, 2 DECERR, 3 no response for ``TIMEOUT`` cycles), the job ID and the status record's address (``STATUS_ADDR`` with bits 5:0 cleared). It takes the place of the entry that the job's own code would have added, so such a job adds exactly one entry whatever its code. The job sets neither ``DONE`` nor ``JOB_ERROR`` and does not count in ``JOBS_DONE``, because no status record was written. ``CONS_IDX`` advances past the failed job. Writing ``HALT_CLEAR`` resumes the queue.
 
@@ -514,7 +514,7 @@ Requests that meet
    * - ``IRQ_STATUS`` write of 1 in the cycle an event sets the same bit
      - the bit stays set
    * - ``ERRLOG_POP`` in the cycle a new entry arrives
-     - both take effect. A full log accepts the new entry because the pop frees a place
+     - both take effect. A full log accepts the new entry because the pop frees a place. A pop of an empty log does nothing, and the new entry stays in the log
    * - error log entries from several units in one cycle
      - all are logged, in a free order
    * - ``PROD_IDX`` written while a fetch is in progress
@@ -537,9 +537,23 @@ Every job completes within
 
 cycles of its descriptor's arrival, with Lr the read latency and Lw the write response latency of the memory in cycles, and c the per-subcarrier interval of the slowest unit:
 
-``c = max( B/2, ceil(B (U (U+1)/2 + 12 U) / lanes), 3 U, C(U) )``
+``c = max( B/2, ceil(B (U (U+1)/2 + 12 U) / lanes), 3 U, C(U), E )``
 
-C(U) is the Cholesky engine's interval per subcarrier: 33 cycles for U up to 8 and 82 cycles for U from 9 to 16. The factor 3 covers ready withheld on up to 10% of cycles and pipeline fill. A job with D DFT-s-OFDM layers adds its transform pass,
+C(U) is the Cholesky engine's interval per subcarrier: 33 cycles for U up to 8 and 82 cycles for U from 9 to 16. E is the small-matrix engine's interval per subcarrier, with ``P = ceil(U^2/8) + ceil(U (U+1)/16)`` for U up to 8 and ``P = ceil(U^2/4) + ceil(U (U+1)/8)`` above, the array cycles of one step:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - E
+   * - exact
+     - ``12 ceil(U/4) + U``
+   * - adaptive
+     - ``12 ceil(U/4) + U + P``
+   * - approximate, K terms
+     - ``max( 36 + 4 U, 12 ceil(U/4) + U + K P )``
+
+The factor 3 covers ready withheld on up to 10% of cycles and pipeline fill. A job with D DFT-s-OFDM layers adds its transform pass,
 
 ``T_pass = 3 (12 D (M + 32) + 8 M) + 4 (Lr + Lw)``
 

@@ -125,7 +125,8 @@ Tests
 - The ingress checker bounds the number of channel banks held but does not count them exactly, and no test aborts a job between its first half streaming and its second half being announced.
 - ``top_port_fatal`` arranges two error log entries in one cycle, the entry of a job whose status response is held and the read manager's fatal entry, over offsets of -2 to +2 cycles around the edge measured for the fatal entry in a run of its own. That the two reach the error logic in one cycle is inferred from those measurements and is not seen at the ports. Entries from more than two units in one cycle are not arranged.
 - ``top_port_fatal`` allows the fatal entry up to 64 cycles after 2 ``TIMEOUT`` from the sixteenth address handshake, which is the test's margin and not the specification's. Its check that no write is taken while halted starts 1,500 cycles after the fatal event, because the specification does not bound the writes that the write manager may already have queued.
-- An ``ERRLOG_POP`` of an empty log in the cycle of a new entry is not tested, because "both take effect" does not say whether the pop then removes the new entry.
+- An ``ERRLOG_POP`` of an empty log in the cycle of a new entry is not tested.
+- ``top_port_fatal`` makes the read ports unusable only. The fatal entry of the write port (``WRITE_ERROR``, detail 3) is not reached at the top level.
 - ``top_errlog_pop`` sees a dropped entry only as a missing ``irq``, so it accepts a drop whenever the pop came after the job's status response. A block that dropped an entry arriving in those few cycles would also pass. The entry of a rejected descriptor comes 5 cycles after its status response in most trials and 7 in some, so the test measures the edge on every trial and repeats trials until a pop meets an entry.
 - ``top_irq_race`` finds the edge that sets ``DONE`` from the first cycle in which ``irq`` is high, because the specification has ``irq`` follow ``IRQ_STATUS``. A registered ``irq`` would shift the test's W1C write by one edge.
 - ``top_rlast`` turns off the RLAST assertion of the read-port checkers for its whole run, because the memory model breaks RLAST on purpose. The count of planted faults that reached the port is checked instead.

@@ -450,13 +450,27 @@ package kt_tb_pkg;
     return layers <= 8 ? 33 : 82;
   endfunction
 
+  // interval E of the small-matrix engine, with P the array cycles of one step
+  function automatic int unsigned engine_interval(input int unsigned layers, input int unsigned mode,
+                                                  input int unsigned terms);
+    int unsigned equalization = 12 * ((layers + 3) / 4) + layers;
+    int unsigned step = layers <= 8 ? (layers * layers + 7) / 8 + (layers * (layers + 1) + 15) / 16
+                                    : (layers * layers + 3) / 4 + (layers * (layers + 1) + 7) / 8;
+    int unsigned with_terms = equalization + terms * step;
+    if (mode == 0) return equalization;
+    if (mode == 1) return equalization + step;
+    return with_terms > 36 + 4 * layers ? with_terms : 36 + 4 * layers;
+  endfunction
+
   function automatic longint unsigned cycle_bound(input int unsigned antennas,
                                                   input int unsigned layers,
                                                   input int unsigned subcarriers,
                                                   input int unsigned lanes,
                                                   input int unsigned read_latency,
                                                   input int unsigned write_latency,
-                                                  input int unsigned dfts_layers = 0);
+                                                  input int unsigned dfts_layers = 0,
+                                                  input int unsigned mode = 0,
+                                                  input int unsigned terms = 1);
     longint unsigned c = antennas / 2;
     longint unsigned gram;
     if (lanes == 0) lanes = 1;
@@ -464,6 +478,7 @@ package kt_tb_pkg;
     if (gram > c) c = gram;
     if (3 * layers > c) c = 3 * layers;
     if (cholesky_interval(layers) > c) c = cholesky_interval(layers);
+    if (engine_interval(layers, mode, terms) > c) c = engine_interval(layers, mode, terms);
     return 4000 + 4 * (longint'(read_latency) + write_latency) + 3 * longint'(subcarriers) * c +
         (dfts_layers == 0 ? 0 : 3 * (12 * longint'(dfts_layers) * (subcarriers + 32) + 8 * subcarriers) +
          4 * (longint'(read_latency) + write_latency));

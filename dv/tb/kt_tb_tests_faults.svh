@@ -357,7 +357,7 @@
   // response, both measured by a run without offset.
   localparam int unsigned FatalTimeout = 2000;
 
-  // The fatal entry belongs to no job: ABORTED, detail 3, job ID 0 and address 0.
+  // The fatal entry of a read port belongs to no job: ABORTED, detail 3, job ID 0 and address 0.
   function automatic void expect_fatal_entry(input logic [31:0] code, input logic [31:0] job_id, input addr_t at);
     expect_eq("code of the fatal entry", code[7:0], CodeAborted);
     expect_eq("detail of the fatal entry", code[15:8], 3);

@@ -380,7 +380,8 @@ module kt_tb_top #(
       longint unsigned start = j.arrival;
       longint unsigned bound = cycle_bound(j.antennas, j.layers, j.moves_data() ? j.subcarriers() : 0,
                                            lanes, read_latency, write_latency,
-                                           j.moves_data() ? $countones(j.dfts) : 0) + j.extra_cycles;
+                                           j.moves_data() ? $countones(j.dfts) : 0, j.mode,
+                                           j.word[0][15:14]) + j.extra_cycles;
       for (int i = index - 1; i >= 0; i--)
         if (jobs[i].finish != 0) begin
           if (jobs[i].finish > start) start = jobs[i].finish;
@@ -560,7 +561,8 @@ module kt_tb_top #(
     foreach (jobs[i])
       if (!jobs[i].checked)
         total += cycle_bound(jobs[i].antennas, jobs[i].layers, jobs[i].subcarriers(), lanes > 0 ? lanes : 1,
-                             read_latency, write_latency, $countones(jobs[i].dfts)) + jobs[i].extra_cycles;
+                             read_latency, write_latency, $countones(jobs[i].dfts), jobs[i].mode,
+                             jobs[i].word[0][15:14]) + jobs[i].extra_cycles;
     u_clkrst.set_watchdog(total);
   endtask
 

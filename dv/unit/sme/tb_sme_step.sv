@@ -544,6 +544,24 @@ module tb_sme_step;
   // Groups of twelve subcarriers, each equalized and, but for one base in adaptive mode, stepped,
   // with every input valid and every output ready. The rate runs from the end of the first group
   // to the end of the last, a group ending when its last beat and its last response have left.
+  // Interval E of the small-matrix engine in the cycle bound of doc/interface.rst
+  function automatic int engine_interval(input int layers, input int mode, input int terms);
+    int equalization = 12 * ((layers + 3) / 4) + layers;
+    int step = layers <= 8 ? (layers * layers + 7) / 8 + (layers * (layers + 1) + 15) / 16
+                           : (layers * layers + 3) / 4 + (layers * (layers + 1) + 7) / 8;
+    int with_terms = equalization + terms * step;
+    if (mode == 0) return equalization;
+    if (mode == 1) return equalization + step;
+    return with_terms > 36 + 4 * layers ? with_terms : 36 + 4 * layers;
+  endfunction
+
+  task automatic check_interval(input int layers, input int mode, input int terms, input real rate);
+    if (rate > real'(engine_interval(layers, mode, terms))) begin
+      $fatal(1, "sme_step: U = %0d, mode %0d, K = %0d takes %.2f cycles per subcarrier, interval E %0d",
+             layers, mode, terms, rate, engine_interval(layers, mode, terms));
+    end
+  endtask
+
   task automatic measure_joint(input int antennas, input int layers, input int mode,
                                input int terms, output real per_subcarrier);
     localparam int Groups = 6;
@@ -650,16 +668,21 @@ module tb_sme_step;
     measure_rate(64, 16, 1, 1, 0.0, 1'b0);
     measure_rate(64, 8, 2, 3, 0.0, 1'b0);
 
-    // Both streams on the shared array. At (64, 8) adaptive mode must keep pace with the Gram
-    // array.
-    for (int u = 8; u <= 16; u += 8) begin
+    // Both streams on the shared array, at every U against the engine's interval of the cycle
+    // bound. At (64, 8) adaptive mode must also keep pace with the Gram array.
+    for (int u = 1; u <= 16; u++) begin
       real rate;
       measure_joint(64, u, 0, 1, rate);
+      check_interval(u, 0, 1, rate);
       measure_joint(64, u, 1, 1, rate);
+      check_interval(u, 1, 1, rate);
       if (u == 8 && rate > 33.0) begin
         $fatal(1, "sme_step: adaptive mode at U = 8 takes %.2f cycles per subcarrier, limit 33", rate);
       end
-      for (int k = 1; k <= 3; k++) measure_joint(64, u, 2, k, rate);
+      for (int k = 1; k <= 3; k++) begin
+        measure_joint(64, u, 2, k, rate);
+        check_interval(u, 2, k, rate);
+      end
     end
 
     $display("sme_step: adaptive %0d passed, %0d failed; approximate %0d passed, %0d failed",
