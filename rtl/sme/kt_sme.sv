@@ -482,7 +482,6 @@ module kt_sme
   logic read_side;  // side of the next beat on the link
   logic head_valid;
   logic push;
-  logic pop;
 
   assign out_meta = pipe_meta[LaneLatency];
   assign push_valid = pipe_valid[LaneLatency];
@@ -534,19 +533,39 @@ module kt_sme
     );
   end
 
-  // A head beat of an aborted job is discarded unless it is already on the
-  // link, because a beat once offered stays until it is taken. The link
-  // reads side 0 until a beat that ends a symbol of a packed issue, then
-  // side 1 for the same groups of the next symbol.
+  // A head beat of an aborted job is discarded on either side unless it is
+  // already on the link, because a beat once offered stays until it is
+  // taken. The link reads side 0 until a taken beat that ends a symbol of a
+  // packed issue, then side 1 for the same groups of the next symbol.
+  //
+  // An abort can drop the rest of a pair in the lanes, so the link may wait
+  // on a side that gets no more beats of the job. Every job starts on side
+  // 0, so read_side returns to 0 while the job of the last taken beat is
+  // aborted and no beat is offered. A side 1 beat is held off in that
+  // cycle, because it can be the next job's.
+  logic [KtTagW-1:0] link_tag;  // tag of the last taken beat
+  logic [Sides-1:0] discard_side;
   logic re_offered;
   logic re_discard;
+  logic realign;
+  logic take;
 
   assign head_beat = fifo_head[read_side];
   assign head_valid = fifo_valid[read_side];
-  assign re_discard = head_valid && ctx.abort[head_beat.tag] && !re_offered;
-  assign re.valid = head_valid && !re_discard;
-  assign pop = (re.valid && re.ready) || re_discard;
-  assign pop_side = {pop && read_side, pop && !read_side};
+  assign realign = ctx.abort[link_tag] && !re_offered;
+
+  always_comb begin
+    for (int p = 0; p < Sides; p++) begin
+      discard_side[p] = fifo_valid[p] && ctx.abort[fifo_head[p].tag]
+          && !(re_offered && read_side == 1'(p));
+    end
+  end
+
+  assign re_discard = |discard_side;
+  assign re.valid = head_valid && !discard_side[read_side] && !(realign && read_side);
+  assign take = re.valid && re.ready;
+  assign pop_side[0] = (take && !read_side) || discard_side[0];
+  assign pop_side[1] = (take && read_side) || discard_side[1];
   assign re.tag = head_beat.tag;
   assign re.sc = head_beat.sc;
   assign re.symbol = head_beat.symbol;
@@ -558,13 +577,19 @@ module kt_sme
     if (!rst_n) begin
       re_offered <= 1'b0;
       read_side  <= 1'b0;
+      link_tag   <= '0;
       for (int p = 0; p < Sides; p++) begin
         occupancy[p] <= '0;
       end
     end else begin
       re_offered <= re.valid && !re.ready;
-      if (pop && head_beat.switch_side) begin
+      if (take) begin
+        link_tag <= head_beat.tag;
+      end
+      if (take && head_beat.switch_side) begin
         read_side <= !read_side;
+      end else if (realign) begin
+        read_side <= 1'b0;
       end
       occupancy[0] <= occupancy[0] + ReCountW'(issue) - ReCountW'(drop_side[0])
           - ReCountW'(pop_side[0]);
@@ -667,7 +692,8 @@ module kt_sme
         beats_held[t] <= beats_held[t]
             + (issue && comp_info.tag == KtTagW'(t) ? HeldW'(comp_packed) + HeldW'(1) : '0)
             - (drop && out_meta.tag == KtTagW'(t) ? HeldW'(drop_side[1]) + HeldW'(1) : '0)
-            - HeldW'(pop && head_beat.tag == KtTagW'(t));
+            - HeldW'(pop_side[0] && fifo_head[0].tag == KtTagW'(t))
+            - HeldW'(pop_side[1] && fifo_head[1].tag == KtTagW'(t));
         stats_held[t] <= stats_held[t] + StatCountW'(stat_push && comp_info.tag == KtTagW'(t))
             - StatCountW'(stat_pop && stat_head.tag == KtTagW'(t));
       end
