@@ -43,6 +43,16 @@ bind kt_sme kt_sme_chk #(
     .pipe_packed(pipe_packed),
     .pipe_sel(pipe_sel),
     .re_discard(re_discard),
+    .abort(ctx.abort),
+    .read_side(read_side),
+    .re_offered(re_offered),
+    .link_tag(link_tag),
+    .fifo_valid(fifo_valid),
+    .head_tag_even(fifo_head[0].tag),
+    .head_tag_odd(fifo_head[1].tag),
+    .discard_side(discard_side),
+    .pop_side(pop_side),
+    .beats_held(beats_held),
     .stat_discard(stat_discard),
     .busy_tag(busy_tag)
 );

@@ -5,6 +5,7 @@ module kt_sme_chk
     parameter  int RE_DEPTH     = 10,
     parameter  int LANE_LATENCY = 6,
     localparam int ReCountW     = $clog2(RE_DEPTH + 1),
+    localparam int HeldW        = $clog2(2 * RE_DEPTH + 1),
     localparam int Stages       = LANE_LATENCY + 1
 ) (
     input logic                             clk,
@@ -47,6 +48,16 @@ module kt_sme_chk
     input logic        [        Stages-1:0] pipe_packed,
     input logic        [        Stages-1:0] pipe_sel,
     input logic                             re_discard,
+    input logic        [        KtTags-1:0] abort,
+    input logic                             read_side,
+    input logic                             re_offered,
+    input logic        [        KtTagW-1:0] link_tag,
+    input logic        [               1:0] fifo_valid,
+    input logic        [        KtTagW-1:0] head_tag_even,
+    input logic        [        KtTagW-1:0] head_tag_odd,
+    input logic        [               1:0] discard_side,
+    input logic        [               1:0] pop_side,
+    input logic        [         HeldW-1:0] beats_held     [KtTags],
     input logic                             stat_discard,
     input logic        [        KtTags-1:0] busy_tag
 );
@@ -151,7 +162,51 @@ module kt_sme_chk
   a_load_sel_known :
   assert property (!$isunknown(load_sel));
 
+  // ABORT DISCARDS
+  // A head of an aborted job leaves at once on either side, unless the link
+  // offers it. Side 1 holds only odd symbols, so a subcarrier's first beat
+  // is read from side 0.
+  logic [1:0] head_aborted;
+
+  assign head_aborted = {abort[head_tag_odd], abort[head_tag_even]};
+
+  for (genvar p = 0; p < 2; p++) begin : g_side
+    a_aborted_head_leaves :
+    assert property (fifo_valid[p] && head_aborted[p] && !(re_offered && read_side == 1'(p))
+                     |-> discard_side[p] && pop_side[p]);
+
+    a_discard_aborted :
+    assert property (discard_side[p] |-> fifo_valid[p] && head_aborted[p]);
+  end
+
+  a_offered_not_discarded :
+  assert property (re_offered |-> !discard_side[read_side]);
+
+  a_side_one_odd :
+  assert property (re_valid && read_side |-> re_symbol[0]);
+
+  // A link left on side 1 by an aborted job returns to side 0 before
+  // anything else is offered.
+  a_realign :
+  assert property (abort[link_tag] && !re_offered && read_side |-> !re_valid ##1 !read_side);
+
   // TOKENS
+  // Every beat from issue to its drop or pop is held by its tag.
+  int held_total;
+  int beats_inside;
+
+  always_comb begin
+    held_total = 0;
+    for (int t = 0; t < KtTags; t++) begin
+      held_total = held_total + int'(beats_held[t]);
+    end
+    beats_inside = $countones(pipe_valid) + $countones(pipe_packed) + int'(fifo_count_even) +
+        int'(fifo_count_odd);
+  end
+
+  a_beats_held_exact :
+  assert property (held_total == beats_inside);
+
   a_busy_on_beat :
   assert property (re_valid |-> busy_tag[re_tag]);
 
@@ -205,6 +260,12 @@ module kt_sme_chk
 
   c_beat_discarded :
   cover property (re_discard);
+
+  c_discard_both_sides :
+  cover property (discard_side == 2'b11);
+
+  c_realign_from_side_1 :
+  cover property (abort[link_tag] && !re_offered && read_side);
 
   c_record_discarded :
   cover property (stat_discard);
