@@ -7,6 +7,7 @@ module tb_sme;
   localparam int StallCycles = 3000;
   localparam int RandomJobs = 120;
   localparam int AbortRounds = 24;
+  localparam int AcrossRounds = 12;
   localparam int RateSubcarriers = 40;
   localparam int BigW = 128;
 
@@ -620,6 +621,7 @@ module tb_sme;
   int   valid_percent = 100;
   int   ready_percent = 100;
   int   stat_ready_percent = 100;
+  int   link_budget = -1;  // beats the RE link may still take, -1 for no limit
   row_t current_row;
 
   always @(posedge clk) begin
@@ -656,7 +658,8 @@ module tb_sme;
       re.ready   <= 1'b0;
       stat.ready <= 1'b0;
     end else begin
-      re.ready   <= ($urandom_range(99) < ready_percent);
+      if (re.valid && re.ready && link_budget > 0) link_budget--;
+      re.ready   <= link_budget != 0 && $urandom_range(99) < ready_percent;
       stat.ready <= ($urandom_range(99) < stat_ready_percent);
     end
   end
@@ -777,6 +780,93 @@ module tb_sme;
     if (busy_tag != '0) $fatal(1, "sme: busy %b with nothing left to deliver", busy_tag);
   endtask
 
+  // ABORTS
+  // Waits until the aborted tag is idle, then forgets its expected outputs.
+  task automatic settle_abort(int victim);
+    int wait_cycles = 0;
+    // the scheduler drops the rows of the aborted job it still holds
+    row_queue = row_queue.find(r) with (int'(r.info.gram.flags.tag) != victim);
+    while (busy_tag[victim] || mat.valid && int'(mat.info.gram.flags.tag) == victim) begin
+      @(posedge clk);
+      if (++wait_cycles > 2000)
+        $fatal(1, "sme: aborted tag %0d busy for %0d cycles", victim, wait_cycles);
+    end
+    foreach (beat_queue[n]) begin
+      if (int'(beat_queue[n].tag) == victim) begin
+        retire(beat_queue[n].id, beat_queue[n].tag);
+        skipped++;
+      end
+    end
+    foreach (record_queue[n]) begin
+      if (int'(record_queue[n].record.tag) == victim) begin
+        retire(record_queue[n].id, record_queue[n].record.tag);
+        skipped++;
+      end
+    end
+    beat_queue   = beat_queue.find(b) with (int'(b.tag) != victim);
+    record_queue = record_queue.find(r) with (int'(r.record.tag) != victim);
+    abort_now[victim] <= 1'b0;
+  endtask
+
+  // A packed job is aborted with read_side at 1 and beats on both sides,
+  // just after the lanes push the first group of a symbol pair, so that the
+  // rest of the pair is dropped. The link has taken symbol 0, or symbol 0
+  // and the first group of symbol 1, and holds the next beat offered. A job above 8 layers and a packed job
+  // follow, queued behind the victim in odd rounds and after it has
+  // settled in even ones.
+  task automatic abort_across_sides(int round);
+    int victim;
+    int tag;
+    int pushes;
+    int wait_cycles;
+    bit queued;
+    queued = round % 2 == 1;
+    valid_percent = 100;
+    ready_percent = 100;
+    stat_ready_percent = 100;
+    link_budget = 0;
+    submit($urandom_range(8, 5), 3, 1'b1, victim);
+    if (queued) begin
+      submit($urandom_range(KtMaxLayers, 9), 2, 1'b0, tag);
+      submit($urandom_range(8, 1), 2, 1'b0, tag);
+    end
+
+    // symbol 0 and the first group of symbol 2 on side 0
+    wait_cycles = 0;
+    while (u_dut.u_sme.fifo_count[0] < 3) begin
+      @(negedge clk);
+      if (++wait_cycles > 1000) $fatal(1, "sme: side 0 never held three beats");
+    end
+    link_budget = 2 + (round / 2) % 2;
+    while (link_budget != 0) @(negedge clk);
+    if (u_dut.u_sme.read_side !== 1'b1) $fatal(1, "sme: link not on side 1 before the abort");
+
+    pushes = 0;
+    wait_cycles = 0;
+    forever begin
+      @(negedge clk);
+      if (u_dut.u_sme.push_valid && u_dut.u_sme.out_meta.packed_pair &&
+          !u_dut.u_sme.out_meta.switch_side && int'(u_dut.u_sme.out_meta.tag) == victim) begin
+        if (pushes++ == round % 3) break;
+      end
+      if (++wait_cycles > 1000) $fatal(1, "sme: no first group of a pair before the abort");
+    end
+    if (u_dut.u_sme.fifo_count[0] == 0 || u_dut.u_sme.fifo_count[1] == 0)
+      $fatal(1, "sme: a side was empty at the abort");
+    @(posedge clk);
+    abort_now[victim] <= 1'b1;
+    @(posedge clk);
+    link_budget   = -1;
+    ready_percent = 40 + 20 * (round % 4);
+    settle_abort(victim);
+    if (!queued) begin
+      submit($urandom_range(KtMaxLayers, 9), 2, 1'b0, tag);
+      drain();
+      submit($urandom_range(8, 1), 2, 1'b0, tag);
+    end
+    drain();
+  endtask
+
   // RATE
   task automatic measure_rate(int layers, int limit);
     int  tag;
@@ -834,7 +924,6 @@ module tb_sme;
     for (int round = 0; round < AbortRounds; round++) begin
       int victim;
       int others;
-      int wait_cycles;
       int skipped_before;
       skipped_before = skipped;
       valid_percent = 100;
@@ -848,33 +937,16 @@ module tb_sme;
       repeat ($urandom_range(150, 1)) @(posedge clk);
       abort_now[victim] <= 1'b1;
       repeat ($urandom_range(3)) @(posedge clk);
-      // the scheduler drops the rows of the aborted job it still holds
-      row_queue   = row_queue.find(r) with (int'(r.info.gram.flags.tag) != victim);
-      wait_cycles = 0;
-      while (busy_tag[victim] || mat.valid && int'(mat.info.gram.flags.tag) == victim) begin
-        @(posedge clk);
-        if (++wait_cycles > 2000)
-          $fatal(1, "sme: aborted tag %0d busy for %0d cycles", victim, wait_cycles);
-      end
-      foreach (beat_queue[n]) begin
-        if (int'(beat_queue[n].tag) == victim) begin
-          retire(beat_queue[n].id, beat_queue[n].tag);
-          skipped++;
-        end
-      end
-      foreach (record_queue[n]) begin
-        if (int'(record_queue[n].record.tag) == victim) begin
-          retire(record_queue[n].id, record_queue[n].record.tag);
-          skipped++;
-        end
-      end
+      settle_abort(victim);
       if (skipped > skipped_before) rounds_with_loss++;
-      beat_queue   = beat_queue.find(b) with (int'(b.tag) != victim);
-      record_queue = record_queue.find(r) with (int'(r.record.tag) != victim);
-      abort_now[victim] <= 1'b0;
       drain();
     end
+    for (int round = 0; round < AcrossRounds; round++) begin
+      abort_across_sides(round);
+    end
     exact_busy = 1'b1;
+    $display("sme: %0d aborts with beats on both sides, then jobs of 9 to 16 and of 1 to 8 layers",
+             AcrossRounds);
     $display("sme: %0d abort rounds, %0d of them lost outputs, %0d outputs of aborted jobs dropped",
              AbortRounds, rounds_with_loss, skipped);
     if (rounds_with_loss == 0) $fatal(1, "sme: no abort round dropped anything");
