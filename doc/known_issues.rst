@@ -91,7 +91,6 @@ Design
 - The transform pass reads a beat that holds the end of one row and the start of the next twice, because rows are not aligned to the 128-byte beat.
 - The IDFT's timing rests on register copies that carry the ``keep`` attribute. A flow that ignores the attribute merges the copies into registers of high fanout, and the unit then misses the clock again.
 - The IDFT's slack is small against the spread of synthesis results, because the synthesis tool trades spare time for area across the whole unit (``doc/design.rst``, section "Synthesis of the units").
-- The transform pass and the small-matrix engine each end their output FIFO with the same discard of an aborted job's head beat (``kt_dfts_pass.sv`` and ``kt_sme.sv``). The two are kept apart, because the engine's copy shares its register block with the engine's occupancy count.
 - ``kt_pack.sv`` holds 824 lines, past the size at which the house style splits a module. ``kt_bp_sched.sv``, ``kt_sme.sv`` and ``kt_idft_stage.sv`` are between 685 and 728 lines, and ``kt_sme_step_init.sv`` 601, with their declarations and comments.
 
 Accuracy and error bounds
