@@ -59,6 +59,8 @@ module kt_tb_axi_mem (
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam int EveryBeat = -1;  // error range answers every beat of a burst
+  localparam int EndBeat = -2;  // error range answers the beat that carries RLAST
 
   typedef logic [39:0] addr_t;
   typedef logic [33:0] line_t;
@@ -74,6 +76,7 @@ module kt_tb_axi_mem (
     logic [1:0]      resp;
     longint unsigned serial;
     int unsigned     end_beat;  // beat that carries RLAST, len unless a fault is planted
+    int              resp_beat;  // beat that carries resp, or EveryBeat or EndBeat
   } rd_burst_t;
 
   typedef struct {
@@ -100,7 +103,14 @@ module kt_tb_axi_mem (
     logic [1:0] resp;
     bit         reads;
     bit         writes;
+    int         beat;
   } err_range_t;
+
+  typedef struct {
+    addr_t           lo;
+    addr_t           hi;
+    longint unsigned cycles;
+  } delay_range_t;
 
   typedef struct {
     addr_t           lo;
@@ -159,6 +169,7 @@ module kt_tb_axi_mem (
   wr_burst_t bq[$];  // data complete, B not accepted
   wbeat_t wbuf[$];  // beats accepted ahead of their address
   err_range_t err_q[$];
+  delay_range_t delay_q[$];
   hold_range_t hold_q[$];
   rlast_range_t rlast_faults[$];
   write_hold_t write_hold_q[3][$];  // index 0 AW, 1 W, 2 B
@@ -345,13 +356,20 @@ module kt_tb_axi_mem (
 
   // Bursts touching [lo, hi] get resp (2'b10 SLVERR, 2'b11 DECERR).
   function automatic void add_error_range(input addr_t lo, input addr_t hi, input logic [1:0] resp);
-    err_q.push_back('{lo: lo, hi: hi, resp: resp, reads: 1, writes: 1});
+    err_q.push_back('{lo: lo, hi: hi, resp: resp, reads: 1, writes: 1, beat: EveryBeat});
   endfunction
 
   // The same for bursts of one direction only, for buffers that the block writes and reads back.
   function automatic void add_directed_error_range(input addr_t lo, input addr_t hi,
                                                    input logic [1:0] resp, input bit is_write);
-    err_q.push_back('{lo: lo, hi: hi, resp: resp, reads: !is_write, writes: is_write});
+    err_q.push_back('{lo: lo, hi: hi, resp: resp, reads: !is_write, writes: is_write, beat: EveryBeat});
+  endfunction
+
+  // Read bursts touching [lo, hi] get resp on their first beat, or with last set on the beat that
+  // carries RLAST, which a planted RLAST fault moves, and OKAY on the others.
+  function automatic void add_beat_error_range(input addr_t lo, input addr_t hi, input logic [1:0] resp,
+                                               input bit last);
+    err_q.push_back('{lo: lo, hi: hi, resp: resp, reads: 1, writes: 0, beat: last ? EndBeat : 0});
   endfunction
 
   function automatic void clear_error_ranges();
@@ -372,8 +390,14 @@ module kt_tb_axi_mem (
         rdq[i].release_at = open_at;
   endfunction
 
+  // Read bursts touching [lo, hi] return their first beat cycles later than the port latency.
+  function automatic void add_read_delay(input addr_t lo, input addr_t hi, input longint unsigned cycles);
+    delay_q.push_back('{lo: lo, hi: hi, cycles: cycles});
+  endfunction
+
   function automatic void clear_withheld();
     hold_q.delete();
+    delay_q.delete();
     rlast_faults.delete();
     foreach (write_hold_q[kind]) write_hold_q[kind].delete();
   endfunction
@@ -474,6 +498,17 @@ module kt_tb_axi_mem (
     return RESP_OKAY;
   endfunction
 
+  function automatic int error_beat(input addr_t lo, input addr_t hi);
+    foreach (err_q[i]) if (err_q[i].reads && !(hi < err_q[i].lo || err_q[i].hi < lo)) return err_q[i].beat;
+    return EveryBeat;
+  endfunction
+
+  function automatic longint unsigned read_delay(input addr_t lo, input addr_t hi);
+    longint unsigned c = 0;
+    foreach (delay_q[i]) if (!(hi < delay_q[i].lo || delay_q[i].hi < lo)) c += delay_q[i].cycles;
+    return c;
+  endfunction
+
   function automatic longint unsigned release_cycle(input addr_t lo, input addr_t hi);
     longint unsigned c = 0;
     foreach (hold_q[i])
@@ -537,9 +572,11 @@ module kt_tb_axi_mem (
       b.addr = araddr_in[port];
       b.len = arlen_in[port];
       b.beat = 0;
-      b.ready_at = cycle + ((rd_latency[port] == 0) ? 0 : rd_latency[port] - 1);
+      b.ready_at = cycle + ((rd_latency[port] == 0) ? 0 : rd_latency[port] - 1) +
+          read_delay(araddr_in[port], last);
       b.release_at = release_cycle(araddr_in[port], last);
       b.resp = error_resp(araddr_in[port], last, 1'b0);
+      b.resp_beat = error_beat(araddr_in[port], last);
       b.serial = rd_serial++;
       b.end_beat = b.len;
       foreach (rlast_faults[r])
@@ -588,7 +625,9 @@ module kt_tb_axi_mem (
         rvalid_q[port] <= 1'b1;
         rid_q[port] <= rdq[i].id;
         rdata_q[port] <= data;
-        rresp_q[port] <= rdq[i].resp;
+        rresp_q[port] <= (rdq[i].resp_beat == EveryBeat || rdq[i].resp_beat == int'(rdq[i].beat) ||
+                          (rdq[i].resp_beat == EndBeat && rdq[i].beat == rdq[i].end_beat)) ?
+            rdq[i].resp : RESP_OKAY;
         rlast_q[port] <= (rdq[i].beat == rdq[i].end_beat);
         if (rdq[i].beat == rdq[i].end_beat && rdq[i].end_beat < rdq[i].len) rlast_early_bursts++;
         if (rdq[i].beat == rdq[i].end_beat && rdq[i].end_beat > rdq[i].len) rlast_late_bursts++;
