@@ -22,3 +22,13 @@ test-top_stray_beat_s11: SEED = 11
 test-top_stray_beat_s12: SEED = 12
 $(addprefix test-,$(STRAY_SEED_TESTS)): $(TOP_TB_DEP)
 	$(TOP_RUN) +test=top_stray_beat
+
+# A late read error on the last burst of a job.
+LATE_TOP_TESTS := top_abort_late
+
+TOP_TESTS += $(LATE_TOP_TESTS)
+
+.PHONY: $(addprefix test-,$(LATE_TOP_TESTS))
+
+$(addprefix test-,$(LATE_TOP_TESTS)): test-%: $(TOP_TB_DEP)
+	$(TOP_RUN) +test=$*
