@@ -1,4 +1,4 @@
-  // LATE ERROR TESTS
+  // LATE ERROR AND HALT TESTS
   // Included in kt_tb_top after the other test files, whose helpers these tests reuse.
 
   // LATE READ ERROR
@@ -188,8 +188,132 @@
       late_point($sformatf("second job posted late, delay %0d", delay), delay, 1, 1, 2, 0, 1, base);
   endtask
 
+  // HALT WITH JOBS RUNNING
+  // Two exact jobs run when the fetch of a third descriptor returns SLVERR. The queue halts with
+  // FATAL and one DESC_READ_ERROR entry at the descriptor's address, and writes no status record
+  // until HALT_CLEAR. CONS_IDX counts only the jobs whose status came before the halt. Writes
+  // already queued may drain, so the port is watched from 1,500 cycles after the halt. After the
+  // ring is repaired and the halt cleared, the descriptor is fetched again and every job ends OK
+  // and bit-exact.
+  localparam int unsigned HaltTimeout = 1500;
+
+  int unsigned     halt_desc_fetches = 0;  // fetches of the failing descriptor
+  addr_t           halt_desc_addr = '1;
+  longint unsigned halt_edge = 0;
+  longint unsigned halt_last_aw = 0;
+
+  always @(posedge clk)
+    if (rst_n) begin
+      if (chn_arvalid && chn_arready && chn_araddr == halt_desc_addr) halt_desc_fetches++;
+      if (wr_awvalid && wr_awready) halt_last_aw = u_clkrst.cycle + 1;
+    end
+
+  task automatic halt_point(input int unsigned offset);
+    kt_tb_job first = new_job(64, 8, 3);
+    kt_tb_job second = new_job(64, 8, 3);
+    kt_tb_job third = healthy_job();
+    kt_tb_job again;
+    int unsigned index, finished = 0, cons_before;
+    longint unsigned posted, start, held;
+    logic [31:0] data;
+
+    reg_read(RegConsIdx, data);
+    cons_before = data;
+    reg_write(RegIrqEnable, IrqFatal);
+    submit(first);
+    submit(second);
+    arm_watchdog(100_000);
+    irq_rise = 0;
+    doorbell();
+    posted = cycle;
+
+    // the failing descriptor
+    u_clkrst.wait_cycles(offset);
+    index = prod_idx;
+    halt_desc_addr = ring_base + addr_t'(256 * index);
+    halt_desc_fetches = 0;
+    add_error(halt_desc_addr, halt_desc_addr + 127, 0, 1);
+    submit(third);
+    expect_eq("model code of the failing descriptor", third.code, CodeDescReadError);
+    doorbell();
+    $display("[tb] halt point %0d: descriptor %0d posted %0d cycles after jobs %0h and %0h, %0s and %0s", offset,
+             index, cycle - posted, first.job_id, second.job_id,
+             first.finish != 0 ? "done" : first.arrival != 0 ? "running" : "not arrived",
+             second.finish != 0 ? "done" : second.arrival != 0 ? "running" : "not arrived");
+
+    // halt
+    start = cycle;
+    while (irq_rise == 0 && cycle - start < 20_000) @(negedge clk);
+    if (irq_rise == 0) begin
+      fail($sformatf("halt point %0d: no FATAL interrupt after the failed descriptor fetch", offset));
+      return;
+    end
+    halt_edge = irq_rise;
+    $display("[tb] halt point %0d: halted at edge %0d, job %0h %s, job %0h %s", offset, halt_edge, first.job_id,
+             first.finish != 0 ? "done" : "running", second.job_id, second.finish != 0 ? "done" : "running");
+    if (first.arrival == 0 || second.arrival == 0) fail($sformatf("halt point %0d: a job had not started", offset));
+
+    // halted for three TIMEOUT periods and the drain of queued writes
+    held = 3 * HaltTimeout + 1500;
+    while (cycle < halt_edge + held) @(posedge clk);
+    if (halt_last_aw > halt_edge + 1500)
+      fail($sformatf("halt point %0d: write address taken at edge %0d, halted since %0d", offset, halt_last_aw,
+                     halt_edge));
+    if (halt_desc_fetches != 1)
+      fail($sformatf("halt point %0d: the failing descriptor was fetched %0d times", offset, halt_desc_fetches));
+    if ((first.finish > halt_edge + 1500) || (second.finish > halt_edge + 1500))
+      fail($sformatf("halt point %0d: status written while halted", offset));
+    finished = 0;
+    if (first.finish != 0) finished++;
+    if (second.finish != 0) finished++;
+    reg_expect(RegStat, 32'h6, 32'h6);
+    reg_expect(RegConsIdx, (cons_before + finished) % ring_size);
+
+    // the fetch's entry and the interrupts
+    settle_jobs();
+    third.checked = 1;
+    log_queue.delete();
+    log_queue.push_back(jobs.size() - 1);
+    irq_expect |= IrqFatal | IrqErrlog;
+    reg_write(RegIrqEnable, 32'hf);
+    drain_errlog();
+    check_irq();
+
+    // repair and clear the halt
+    clear_errors();
+    again = new();
+    again.word = third.word;
+    again.decode();
+    prod_idx = index;
+    first.extra_cycles = cycle - halt_edge;
+    second.extra_cycles = cycle - halt_edge;
+    submit(again);
+    reg_write(RegCtrl, 3);
+    close_batch(100_000);
+    if (halt_desc_fetches != 2)
+      fail($sformatf("halt point %0d: the repaired descriptor was fetched %0d times in all", offset,
+                     halt_desc_fetches));
+    halt_desc_addr = '1;
+  endtask
+
+  task automatic test_halt_offer();
+    int unsigned offsets[5] = '{100, 400, 700, 950, 1150};
+    set_memory(8, 4, 0, 0);
+    configure(40'h00_00D0_0000, 8, HaltTimeout);
+    foreach (offsets[n]) halt_point(offsets[n]);
+
+    // the fatal event of a read port with every ID held, while a job runs ahead
+    port_fatal_halt_phase();
+  endtask
+
   initial begin
     enter_test_process();
     if (test_is("top_abort_late")) test_abort_late();
+    leave_test_process();
+  end
+
+  initial begin
+    enter_test_process();
+    if (test_is("top_halt_offer")) test_halt_offer();
     leave_test_process();
   end

@@ -23,8 +23,8 @@ test-top_stray_beat_s12: SEED = 12
 $(addprefix test-,$(STRAY_SEED_TESTS)): $(TOP_TB_DEP)
 	$(TOP_RUN) +test=top_stray_beat
 
-# A late read error on the last burst of a job.
-LATE_TOP_TESTS := top_abort_late
+# A late read error on a job's last burst, and a failed descriptor fetch while jobs run.
+LATE_TOP_TESTS := top_abort_late top_halt_offer
 
 TOP_TESTS += $(LATE_TOP_TESTS)
 
