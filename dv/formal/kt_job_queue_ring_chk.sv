@@ -49,10 +49,16 @@ module kt_job_queue_ring_chk
   assign fetched_ahead = (fetch_idx >= cons_idx) ? {1'b0, fetch_idx} - {1'b0, cons_idx} :
       {1'b0, fetch_idx} + ring_size - {1'b0, cons_idx};
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   // CONTEXT REUSE
   a_fetch_not_running :

@@ -30,10 +30,16 @@ module kt_regs_event_chk (
   assign pop_write = write_access && {apb_word, 2'b00} == AddrErrlogPop;
   assign full_pop_push = log_count == 5'd16 && log_valid && pop_write;
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   // INTERRUPT STATUS
   a_event_keeps_bit :

@@ -27,6 +27,12 @@ module kt_tb_axi_rd_chk #(
     input logic              rlast
 );
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   localparam int unsigned BYTES = DATA_W / 8;
 
   logic                  busy                                                    [16];
@@ -96,7 +102,7 @@ module kt_tb_axi_rd_chk #(
 
   // ADDRESS CHANNEL
   a_ar_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) !$isunknown(
       {arvalid, rready}
   ) && (!arvalid || !$isunknown(
       {arid, araddr, arlen, arsize, arburst}
@@ -104,35 +110,35 @@ module kt_tb_axi_rd_chk #(
   else $fatal(1, "[%s] unknown value on AR or RREADY", NAME);
 
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) arvalid && !arready |=> arvalid && $stable(
       {arid, araddr, arlen, arsize, arburst, arcache, arprot}
   ))
   else $fatal(1, "[%s] AR dropped or changed before ARREADY", NAME);
 
   a_ar_size :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arsize == SIZE && arburst == 2'b01)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) arvalid |-> arsize == SIZE && arburst == 2'b01)
   else $fatal(1, "[%s] ARSIZE %b or ARBURST %b not allowed", NAME, arsize, arburst);
 
   a_ar_attr :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> arcache == CACHE && arprot == PROT)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) arvalid |-> arcache == CACHE && arprot == PROT)
   else $fatal(1, "[%s] ARCACHE %b or ARPROT %b not allowed", NAME, arcache, arprot);
 
   a_ar_4k :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> !crosses_4k)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) arvalid |-> !crosses_4k)
   else $fatal(1, "[%s] burst at %h length %0d crosses 4 KB", NAME, araddr, arlen + 1);
 
   a_ar_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_hs |-> outstanding - 32'(r_done) < MAX_OUTSTANDING)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) ar_hs |-> outstanding - 32'(r_done) < MAX_OUTSTANDING)
   else $fatal(1, "[%s] more than %0d bursts outstanding", NAME, MAX_OUTSTANDING);
 
   // An ID that completes on the same edge may be issued again.
   a_ar_id_reuse :
-  assert property (@(posedge clk) disable iff (!rst_n) ar_hs |-> !busy[arid] || (r_done && rid == arid))
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) ar_hs |-> !busy[arid] || (r_done && rid == arid))
   else $fatal(1, "[%s] ARID %0d reused while outstanding", NAME, arid);
 
   // READ DATA CHANNEL
   a_r_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) !$isunknown(
       {rvalid, arready}
   ) && (!rvalid || !$isunknown(
       {rid, rresp, rlast}
@@ -140,7 +146,7 @@ module kt_tb_axi_rd_chk #(
   else $fatal(1, "[%s] unknown value on R or ARREADY", NAME);
 
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) rvalid && !rready |=> rvalid && $stable(
       {rid, rdata, rresp, rlast}
   ))
   else $fatal(1, "[%s] R dropped or changed before RREADY", NAME);
@@ -148,16 +154,16 @@ module kt_tb_axi_rd_chk #(
   // RREADY may not stall once the block is out of reset.
   if (RREADY_ALWAYS) begin : g_rready
     a_r_ready :
-    assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> rready)
+    assert property (@(posedge clk) disable iff (!rst_n || reset_edge) $past(rst_n) |-> rready)
     else $fatal(1, "[%s] RREADY low out of reset", NAME);
   end
 
   a_r_id :
-  assert property (@(posedge clk) disable iff (!rst_n) r_hs && !stray_beats_planted |-> busy[rid])
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) r_hs && !stray_beats_planted |-> busy[rid])
   else $fatal(1, "[%s] read data for RID %0d with no burst outstanding", NAME, rid);
 
   a_r_last :
-  assert property (@(posedge clk) disable iff (!rst_n) r_hs && busy[rid] && !rlast_faults_planted |->
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) r_hs && busy[rid] && !rlast_faults_planted |->
                    rlast == (beats[rid] == len[rid]))
   else
     $fatal(
@@ -172,17 +178,17 @@ module kt_tb_axi_rd_chk #(
 
   // COVERAGE
   c_out_of_order :
-  cover property (@(posedge clk) disable iff (!rst_n) r_done && !oldest);
+  cover property (@(posedge clk) disable iff (!rst_n || reset_edge) r_done && !oldest);
   c_interleave :
-  cover property (@(posedge clk) disable iff (!rst_n) interleaved);
+  cover property (@(posedge clk) disable iff (!rst_n || reset_edge) interleaved);
   c_ar_backpressure :
-  cover property (@(posedge clk) disable iff (!rst_n) arvalid && !arready);
+  cover property (@(posedge clk) disable iff (!rst_n || reset_edge) arvalid && !arready);
   c_r_backpressure :
-  cover property (@(posedge clk) disable iff (!rst_n) rvalid && !rready);
+  cover property (@(posedge clk) disable iff (!rst_n || reset_edge) rvalid && !rready);
   c_r_gap :
-  cover property (@(posedge clk) disable iff (!rst_n) !rvalid && outstanding != 0);
+  cover property (@(posedge clk) disable iff (!rst_n || reset_edge) !rvalid && outstanding != 0);
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) outstanding == MAX_OUTSTANDING);
+  cover property (@(posedge clk) disable iff (!rst_n || reset_edge) outstanding == MAX_OUTSTANDING);
   c_error :
-  cover property (@(posedge clk) disable iff (!rst_n) r_hs && rresp[1]);
+  cover property (@(posedge clk) disable iff (!rst_n || reset_edge) r_hs && rresp[1]);
 endmodule

@@ -29,6 +29,12 @@ module kt_tb_axi_wr_chk #(
     input logic [         1:0] bresp
 );
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   localparam int unsigned BYTES = DATA_W / 8;
 
   logic                  busy        [ 16];  // AW accepted, B not yet
@@ -136,7 +142,7 @@ module kt_tb_axi_wr_chk #(
 
   // ADDRESS CHANNEL
   a_aw_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) !$isunknown(
       {awvalid, wvalid, bready}
   ) && (!awvalid || !$isunknown(
       {awid, awaddr, awlen, awsize, awburst}
@@ -144,49 +150,51 @@ module kt_tb_axi_wr_chk #(
   else $fatal(1, "[%s] unknown value on AW, WVALID or BREADY", NAME);
 
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) awvalid && !awready |=> awvalid && $stable(
       {awid, awaddr, awlen, awsize, awburst, awcache, awprot}
   ))
   else $fatal(1, "[%s] AW dropped or changed before AWREADY", NAME);
 
   a_aw_size :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awsize == SIZE && awburst == 2'b01)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) awvalid |-> awsize == SIZE && awburst == 2'b01)
   else $fatal(1, "[%s] AWSIZE %b or AWBURST %b not allowed", NAME, awsize, awburst);
 
   a_aw_attr :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> awcache == CACHE && awprot == PROT)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) awvalid |-> awcache == CACHE && awprot == PROT)
   else $fatal(1, "[%s] AWCACHE %b or AWPROT %b not allowed", NAME, awcache, awprot);
 
   a_aw_4k :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> !crosses_4k)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) awvalid |-> !crosses_4k)
   else $fatal(1, "[%s] burst at %h length %0d crosses 4 KB", NAME, awaddr, awlen + 1);
 
   a_aw_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_hs |-> outstanding - 32'(b_done) < MAX_OUTSTANDING)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) aw_hs |-> outstanding - 32'(b_done) < MAX_OUTSTANDING)
   else $fatal(1, "[%s] more than %0d bursts outstanding", NAME, MAX_OUTSTANDING);
 
   a_aw_id_reuse :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_hs |-> !busy[awid] || (b_done && bid == awid))
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) aw_hs |-> !busy[awid] || (b_done && bid == awid))
   else $fatal(1, "[%s] AWID %0d reused while outstanding", NAME, awid);
 
   // WRITE DATA CHANNEL
   a_w_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !wvalid || !$isunknown({wstrb, wlast}))
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) !wvalid || !$isunknown(
+      {wstrb, wlast}
+  ))
   else $fatal(1, "[%s] unknown value on W", NAME);
 
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) wvalid && !wready |=> wvalid && $stable(
       {wdata, wstrb, wlast}
   ))
   else $fatal(1, "[%s] W dropped or changed before WREADY", NAME);
 
   // Write data may lead its AW handshake by the beats of one burst at most.
   a_w_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> ring_count != 0 || w_ahead == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) wvalid |-> ring_count != 0 || w_ahead == 0)
   else $fatal(1, "[%s] write data more than one burst ahead of its address", NAME);
 
   a_w_ahead_len :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge)
     aw_hs && ring_count == 0 |-> (w_ahead != 0) ? awlen == ahead_len : beat <= awlen)
   else
     $fatal(
@@ -198,12 +206,12 @@ module kt_tb_axi_wr_chk #(
     );
 
   a_w_last :
-  assert property (@(posedge clk) disable iff (!rst_n) w_hs && len_known |-> wlast == (beat == exp_len))
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) w_hs && len_known |-> wlast == (beat == exp_len))
   else $fatal(1, "[%s] WLAST %b on beat %0d of %0d", NAME, wlast, beat + 1, exp_len + 1);
 
   // WRITE RESPONSE CHANNEL
   a_b_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) !$isunknown(
       {awready, wready, bvalid}
   ) && (!bvalid || !$isunknown(
       {bid, bresp}
@@ -211,28 +219,28 @@ module kt_tb_axi_wr_chk #(
   else $fatal(1, "[%s] unknown value on B, AWREADY or WREADY", NAME);
 
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) bvalid && !bready |=> bvalid && $stable(
       {bid, bresp}
   ))
   else $fatal(1, "[%s] B dropped or changed before BREADY", NAME);
 
   a_b_id :
-  assert property (@(posedge clk) disable iff (!rst_n) b_hs |-> busy[bid] && data_done[bid])
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) b_hs |-> busy[bid] && data_done[bid])
   else $fatal(1, "[%s] write response for BID %0d with no burst awaiting one", NAME, bid);
 
   // COVERAGE
   c_out_of_order :
-  cover property (@(posedge clk) disable iff (!rst_n) b_done && !oldest);
+  cover property (@(posedge clk) disable iff (!rst_n || reset_edge) b_done && !oldest);
   c_aw_backpressure :
-  cover property (@(posedge clk) disable iff (!rst_n) awvalid && !awready);
+  cover property (@(posedge clk) disable iff (!rst_n || reset_edge) awvalid && !awready);
   c_w_backpressure :
-  cover property (@(posedge clk) disable iff (!rst_n) wvalid && !wready);
+  cover property (@(posedge clk) disable iff (!rst_n || reset_edge) wvalid && !wready);
   c_b_backpressure :
-  cover property (@(posedge clk) disable iff (!rst_n) bvalid && !bready);
+  cover property (@(posedge clk) disable iff (!rst_n || reset_edge) bvalid && !bready);
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) outstanding == MAX_OUTSTANDING);
+  cover property (@(posedge clk) disable iff (!rst_n || reset_edge) outstanding == MAX_OUTSTANDING);
   c_partial_strobe :
-  cover property (@(posedge clk) disable iff (!rst_n) w_hs && wstrb != '1);
+  cover property (@(posedge clk) disable iff (!rst_n || reset_edge) w_hs && wstrb != '1);
   c_error :
-  cover property (@(posedge clk) disable iff (!rst_n) b_hs && bresp[1]);
+  cover property (@(posedge clk) disable iff (!rst_n || reset_edge) b_hs && bresp[1]);
 endmodule

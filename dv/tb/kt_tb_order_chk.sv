@@ -16,6 +16,12 @@ module kt_tb_order_chk
     input logic [ 3:0] wr_bid
 );
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   logic aw_hs, w_hs, b_hs;
   assign aw_hs = wr_awvalid && wr_awready;
   assign w_hs  = wr_wvalid && wr_wready;
@@ -159,41 +165,41 @@ module kt_tb_order_chk
 
   // ORDER
   a_write_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_q |-> aw_owned_q)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) aw_q |-> aw_owned_q)
   else $error("[order] write burst outside every job's output buffers");
 
   a_job_order :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_q && aw_owned_q |-> aw_seq_q >= max_before_q)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) aw_q && aw_owned_q |-> aw_seq_q >= max_before_q)
   else $error("[order] write of job %0d after a write of job %0d", aw_seq_q, max_before_q);
 
   a_status_after_b :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_q && aw_status_q |-> open_q == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) aw_q && aw_status_q |-> open_q == 0)
   else $error("[order] status of job %0d issued with %0d data bursts unanswered", aw_seq_q, open_q);
 
   a_b_before_status :
-  assert property (@(posedge clk) disable iff (!rst_n) b_q |-> !b_after_status_q)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) b_q |-> !b_after_status_q)
   else $error("[order] write response of a data burst after its job's status was issued");
 
   a_data_before_status :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_q && aw_owned_q |-> !aw_after_status_q)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) aw_q && aw_owned_q |-> !aw_after_status_q)
   else $error("[order] data burst of job %0d issued after its status", aw_seq_q);
 
   a_one_status :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_q && aw_first_line_q |-> status_before_q == 0)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) aw_q && aw_first_line_q |-> status_before_q == 0)
   else $error("[order] second status record for job %0d", aw_seq_q);
 
   a_status_ring_order :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_q && aw_first_line_q |-> aw_seq_q > last_status_q)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) aw_q && aw_first_line_q |-> aw_seq_q > last_status_q)
   else $error("[order] status of job %0d after the status of job %0d", aw_seq_q, last_status_q);
 
   a_b_known :
-  assert property (@(posedge clk) disable iff (!rst_n) b_q |-> b_known_q)
+  assert property (@(posedge clk) disable iff (!rst_n || reset_edge) b_q |-> b_known_q)
   else $error("[order] write response for an ID without a burst");
 
   // COVERAGE
   c_status :
-  cover property (@(posedge clk) disable iff (!rst_n) aw_q && aw_first_line_q);
+  cover property (@(posedge clk) disable iff (!rst_n || reset_edge) aw_q && aw_first_line_q);
   c_next_job :
-  cover property (@(posedge clk) disable iff (!rst_n) aw_q && aw_owned_q && aw_seq_q > max_before_q &&
+  cover property (@(posedge clk) disable iff (!rst_n || reset_edge) aw_q && aw_owned_q && aw_seq_q > max_before_q &&
                   max_before_q >= 0);
 endmodule

@@ -82,10 +82,16 @@ module kt_chol_chk
     expect_core = CoreW'((first_starving >= 0) ? first_starving : first_free);
   end
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   // RESPONSE LINK
   a_rsp_ready_high :

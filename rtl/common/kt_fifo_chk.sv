@@ -21,10 +21,16 @@ module kt_fifo_chk #(
   assign push = in_valid && in_ready;
   assign pop  = out_valid && out_ready;
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   // OCCUPANCY
   a_control_known :

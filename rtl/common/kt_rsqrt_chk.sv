@@ -14,10 +14,16 @@ module kt_rsqrt_chk #(
     input logic [DATA_WIDTH-1:0] out_data
 );
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_control_known :
+  default disable iff (!rst_n || reset_edge); a_control_known :
   assert property (!$isunknown({en, in_valid, out_valid}));
 
   // Inputs below 1/4 have no seed entry and fall outside the error bound.

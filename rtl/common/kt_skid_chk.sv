@@ -23,10 +23,16 @@ module kt_skid_chk #(
     end
   end
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_control_known :
+  default disable iff (!rst_n || reset_edge); a_control_known :
   assert property (!$isunknown({in_ready, out_valid}));
 
   a_no_push_when_full :

@@ -268,6 +268,12 @@ module kt_dma_rd_chk
     end
   end
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
@@ -276,7 +282,7 @@ module kt_dma_rd_chk
   assert property (@(posedge clk) disable iff (1'b0)
                    !rst_n |=> !arvalid && !rready && !rsp_valid && !err_valid && !req_ready);
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   // ADDRESS CHANNEL
   a_ar_known :

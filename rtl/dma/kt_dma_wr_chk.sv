@@ -253,6 +253,12 @@ module kt_dma_wr_chk
     for (int i = 0; i < Ids; i++) raised_at[i] <= raise_now[i];
   end
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
@@ -262,7 +268,7 @@ module kt_dma_wr_chk
                    !rst_n |=> !awvalid && !wvalid && !bready && !b_valid && !err_valid &&
                    !req_ready && !w_ready);
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   // ADDRESS CHANNEL
   a_aw_known :

@@ -14,10 +14,16 @@ module kt_gram_array_chk
 
   localparam int TokenStages = 7;
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   // TOKEN PIPELINE
   // Reset must empty the token pipeline. A token left from before the reset would land stray sums

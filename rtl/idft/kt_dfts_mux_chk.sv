@@ -32,10 +32,16 @@ module kt_dfts_mux_chk
     else sme_shown_q <= out_valid && !out_ready && !out_transform;
   end
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   // SOURCES
   a_control_known :

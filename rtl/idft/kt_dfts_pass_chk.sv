@@ -42,10 +42,16 @@ module kt_dfts_pass_chk
     input logic         [        KtTagW-1:0] done_tag
 );
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   logic [KtTags-1:0] fenced;  // fence seen, pass not yet over
   logic [KtMaxLayers-1:0] sinr_seen;

@@ -29,10 +29,16 @@ module kt_dfts_read_chk
     input logic             idle
 );
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_response_in_buffer :
+  default disable iff (!rst_n || reset_edge); a_response_in_buffer :
   assert property (rsp_write |-> rsp_beat < 6'(Slots) && !filled[rsp_beat[SlotW-1:0]]);
 
   a_slot_ready :

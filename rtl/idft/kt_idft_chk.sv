@@ -27,10 +27,16 @@ module kt_idft_chk
   localparam int FrameCountW = 16;
   localparam logic signed [KtXW-1:0] ResultMax = (1 << (KtXW - 1)) - 1;
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   logic                         in_accept;
   logic                         out_accept;

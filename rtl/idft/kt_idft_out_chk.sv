@@ -25,10 +25,16 @@ module kt_idft_out_chk
 
   localparam int CountW = KtIdftAddrW + 1;
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   logic [CountW-1:0] written;
   logic [KtIdftAddrW-1:0] write_length;

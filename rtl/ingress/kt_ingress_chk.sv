@@ -54,10 +54,16 @@ module kt_ingress_chk
     input logic [KtTagW-1:0] err_tag
 );
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   // SPACE
   // Every held tile owns one sample bank and one or two channel banks.

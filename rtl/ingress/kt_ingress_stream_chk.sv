@@ -13,10 +13,16 @@ module kt_ingress_stream_chk
     input logic [1:0] smp_bank
 );
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   // CHANNEL READS
   // A read past the last layer pair of the tile fills layers that the output sets to zero, so

@@ -60,10 +60,16 @@ module kt_pack_lines_chk
     end
   end
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   a_take_offered :
   assert property (run_take |-> run_valid && !abort[run_tag] && (run_beats != '0));

@@ -14,10 +14,16 @@ module kt_precoder_out_chk
     input logic [$clog2(KtPrecFifoDepth+1)-1:0] fifo_count
 );
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   a_group_not_overrun :
   assert property (result_valid |-> !ser_busy);

@@ -201,10 +201,16 @@ module kt_bp_sched_chk
   end
   // verilator lint_on BLKSEQ
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n); a_control_known :
+  default disable iff (!rst_n || reset_edge); a_control_known :
   assert property (!$isunknown(
       {gram_ready, chol_req_valid, step_req_valid, sme_valid, busy_tag}
   ));

@@ -12,10 +12,16 @@ module kt_sched_input_chk #(
     input logic [WordW-1:0] write_word
 );
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   // EARLY ADDRESS
   // The registered address is the word that the allocation or the running

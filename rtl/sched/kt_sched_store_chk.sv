@@ -9,10 +9,16 @@ module kt_sched_store_chk (
     input logic wr_en
 );
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   // STORE WRITES
   // A Cholesky row or a popped row of a passing step is written, and nothing else. The step

@@ -54,10 +54,16 @@ module kt_sme_chk
   localparam logic [1:0] StateFree = 2'd0;
   localparam logic [1:0] StateLoading = 2'd1;
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   // ROW ORDER FROM THE SCHEDULER
   // X rows 0 to U-1, then Y rows 0 to 11, last on Y row 11.

@@ -15,10 +15,16 @@ module kt_sme_step_bank_chk
     input logic [StepLanes-1:0][KtLayerW-1:0]      read_row
 );
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   function automatic logic [2:0] bank_of(logic [2:0] row_low, logic half);
     return {row_low[2] ^ half, row_low[1:0]};

@@ -64,10 +64,16 @@ module kt_sme_step_chk
     logic [4:0]        layers;
   } pending_t;
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   // REQUEST ROWS
   // Rows 0 to U-1 of A', then in adaptive mode rows 0 to U-1 of the base.

@@ -28,10 +28,16 @@ module kt_sme_step_store_chk
   localparam int Lines = 4;
   localparam int Buffers = 2;
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   // ROWS OF A TERM
   // Rows finish in order, the highest row ended so far counting, and reach
