@@ -27,8 +27,9 @@ module kt_sme_top_chk (
   assert property (!$isunknown({eq_issue, eq_yield, eq_slot, step_want, step_grant}));
 
   // ONE OWNER PER CYCLE
+  // An issue at a reset edge is dropped, so the slot stays clear after it.
   a_slot_follows_issue :
-  assert property (eq_slot == $past(eq_issue));
+  assert property (eq_slot == $past(eq_issue && rst_n));
 
   a_step_not_on_equalization :
   assert property (eq_slot |-> !(step_want && step_grant));
