@@ -428,11 +428,11 @@
   endtask
 
   // RESETS AT MORE POINTS
-  task automatic reset_in_traffic(input string where);
+  task automatic reset_in_traffic(input string where, input int unsigned edges = 4);
     foreach (jobs[i]) if (!jobs[i].checked) jobs[i].killed = 1;
     $display("[tb] reset %s, %0d read beats and %0d write beats so far", where, u_mem.rd_beats,
              u_mem.wr_beats);
-    u_clkrst.reset(4);
+    u_clkrst.reset(edges);
 
     // first access right after reset
     reg_expect(RegStat, 0);

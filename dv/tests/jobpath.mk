@@ -1,7 +1,8 @@
 # JOB PATH TESTS
 # Error cases of the job path, registers and resets, on the shared top-level testbench build.
 JOBPATH_TOP_TESTS := top_rlast top_status_fail top_write_timeout top_write_b_timeout top_irq_race \
-                     top_regs_fields top_reset_points top_abort_backpressure
+                     top_regs_fields top_reset_points top_abort_backpressure \
+                     top_reset_edge
 
 TOP_TESTS  += $(JOBPATH_TOP_TESTS) top_min_regs
 UNIT_TESTS += regs_header
