@@ -12,17 +12,24 @@ module kt_sme_top_chk (
     input logic step_busy  // a step request is in the engine
 );
 
+  // Reset as sampled at the last edge. A reset of one edge is released by that edge, before its
+  // attempts start, so this flop keeps those attempts disabled.
+  logic reset_edge;
+
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+
   default clocking @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || reset_edge);
 
   a_control_known :
   assert property (!$isunknown({eq_issue, eq_yield, eq_slot, step_want, step_grant}));
 
   // ONE OWNER PER CYCLE
+  // An issue at a reset edge is dropped, so the slot stays clear after it.
   a_slot_follows_issue :
-  assert property (eq_slot == $past(eq_issue));
+  assert property (eq_slot == $past(eq_issue && rst_n));
 
   a_step_not_on_equalization :
   assert property (eq_slot |-> !(step_want && step_grant));
