@@ -15,17 +15,18 @@ COPIED = ["rtl", "dv", "tools", "Makefile"]
 RAN = re.compile(r"^\[sim\] simulation ran$", re.M)
 # A test named stem:task is a task of dv/formal/stem.sby, and it kills only with a failed assertion.
 FAILED_ASSERTION = re.compile(r"^ +failed assertion ", re.M)
+LISTED = re.compile(r"^- Mutant ``(m\d+)`` (is waived|is proved equivalent|survives)")
 
 
 def known_survivors(path):
-    """Survivors named in the known-issues list: "- Mutant ``mNN`` is waived: ...", "... is proved
-    equivalent: ..." or "... survives: ..."."""
-    found = {"is waived": {}, "is proved equivalent": {}, "survives": {}}
+    """Survivors named in the known-issues list: "- Mutant ``mNN`` is waived ...", "... is proved
+    equivalent ..." or "... survives ..."."""
+    found = {}
     for line in path.read_text().splitlines():
-        match = re.match(r"- Mutant ``(m\d+)`` (is waived|is proved equivalent|survives)", line.strip())
+        match = LISTED.match(line.strip())
         if match:
-            found[match.group(2)][match.group(1)] = line.strip()
-    return found["is waived"], found["is proved equivalent"], found["survives"]
+            found[match.group(1)] = line.strip()
+    return found
 
 
 def equivalence_proofs():
@@ -105,27 +106,41 @@ def main():
         for row, verdict, _ in pool.map(lambda row: run(row, work, args.timeout), selected):
             verdicts[row["id"]] = verdict
             print(f"{row['id']}  {verdict:34s} {row['test']:14s} {row['path']}:{row['line']}", flush=True)
-    waived, proved, open_rows = known_survivors(ROOT / "doc" / "known_issues.rst")
-    # a proof claimed in the list counts only if make mutants runs it
-    proved = {ident: line for ident, line in proved.items() if ident in equivalence_proofs()}
+    return judge(verdicts, known_survivors(ROOT / "doc" / "known_issues.rst"), equivalence_proofs())
+
+
+def judge(verdicts, listed, proofs):
+    """Every survivor needs its line in the list. One that dv/mutants/equiv.tsv does not prove is
+    waived, whatever its line says, and at most two may be, each with a reason."""
     killed = sum(verdict == "killed" for verdict in verdicts.values())
-    unexplained = [ident for ident, verdict in verdicts.items()
-                   if verdict != "killed" and ident not in waived and ident not in proved and ident not in open_rows]
-    for ident, verdict in sorted(verdicts.items()):
-        if verdict != "killed" and ident in waived:
-            print(f"{ident}  {verdict}, waived in the known-issues list")
-        elif verdict != "killed" and ident in proved:
-            print(f"{ident}  {verdict}, proved equivalent by dv/mutants/equiv.py")
-        elif verdict != "killed" and ident in open_rows:
-            print(f"{ident}  {verdict}, listed as a known issue")
-    print(f"{killed} of {len(verdicts)} mutants killed")
+    survivors = sorted(ident for ident, verdict in verdicts.items() if verdict != "killed")
+    proved = [ident for ident in survivors if ident in proofs and ident in listed]
+    # a build error, a lost line or a time-out gives no verdict, which no waiver covers
+    undecided = [ident for ident in survivors if ident not in proofs and verdicts[ident] != "survived"]
+    unlisted = [ident for ident in survivors if ident not in listed and ident not in undecided]
+    waived = [ident for ident in survivors
+              if ident in listed and ident not in proofs and ident not in undecided]
+    bare = [ident for ident in waived if not LISTED.sub("", listed[ident]).strip(" .:")]
+    for ident in proved:
+        print(f"{ident}  {verdicts[ident]}, proved equivalent by dv/mutants/equiv.py")
+    for ident in waived:
+        print(f"{ident}  {verdicts[ident]}, waived in the known-issues list")
+    print(f"{killed} of {len(verdicts)} mutants killed, {len(proved)} proved equivalent, {len(waived)} waived")
+    status = 0
+    if undecided:
+        print("no verdict: " + " ".join(undecided))
+        status = 1
+    if unlisted:
+        print("not killed and not listed: " + " ".join(unlisted))
+        status = 1
+    if bare:
+        print("waived without a reason: " + " ".join(bare))
+        status = 1
     if len(waived) > 2:
-        print(f"{len(waived)} mutants waived, more than the two allowed")
-        return 1
-    if unexplained:
-        print("not killed and not listed: " + " ".join(sorted(unexplained)))
-        return 1
-    return 0
+        print(f"{len(waived)} survivors not proved equivalent, more than the two waivers allowed: "
+              + " ".join(waived))
+        status = 1
+    return status
 
 
 if __name__ == "__main__":
