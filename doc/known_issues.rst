@@ -7,6 +7,8 @@ Failing tests
 -------------
 
 - Test ``top_promotion_rate`` fails, because a 24-RB job at 64 antennas and 8 layers with every step promoted takes 13,823 cycles against 13,334 in exact mode at seed 1 (3.7% more, ``make test-top_promotion_rate``), and the test allows 1% more. On the RTL before the packer's larger gathers it took 12,804 cycles against 12,321 (3.9%), and the whole loss lay in the job's last group. Its 12 subcarriers leave at 24 cycles each once their inverses are known, and the base inverse was in the store 139 cycles after the job's last subcarrier arrived, so the last one could not leave before 139 + 12 x 24 = 427 cycles, against the 422 that the test allowed. That trace has not been repeated on this RTL. No change inside the scheduler meets the test, and the trace of the group is in ``doc/design.rst`` (section "Scheduler"). Meeting it needs a shorter Cholesky latency for the base, a faster step engine, or Cholesky inverses computed ahead of the step result.
+- Test ``dma_rd_rate`` fails, because the sample read manager moves 0.883 beats per cycle at 200-cycle latency with 10% of ``RVALID`` withheld, against one beat per cycle less the withheld share, which is 0.901 there (``make test-dma_rd_rate``, 9,600 beats in 10,867 cycles with 1,075 withheld). The channel manager meets its bound at 0.903 (19,200 beats in 21,270 cycles with 2,070 withheld). At seeds 1 to 6 the sample manager measured 0.882 to 0.888 against bounds of 0.898 to 0.903, and the channel manager met its bound with no idle cycle. The window runs from the port's first beat to its last, so it holds neither the first latency nor the drain, and the test allows no cycle beyond the withheld ones.
+- The sample manager runs out of IDs. The test's rows of 24 beats of 128 bytes cross a 4 KB boundary in 8 of every 12 requests, so its bursts average 14.4 beats and 16 IDs hold about 230 beats. Each ID stays reserved for the 200-cycle latency, for the delivery of its burst, which the memory interleaves with the others, and for four cycles from the final beat to the next address handshake on that ID. At seed 1, 128 of the 192 idle cycles in the window had all 16 bursts outstanding and the other 64 had 15, and at seeds 2 to 6 about half of 132 to 196 idle cycles (47% to 54%) had all 16. The channel rows of 48 beats of 64 bytes give bursts of 28.2 beats on average, which cover the latency with the same 16 IDs. Meeting the bound needs more read IDs, longer bursts or an earlier release of the ID, and none of these is a slip of a line or two.
 
 Missing features
 ----------------

@@ -192,6 +192,7 @@ module kt_tb_axi_mem (
 
   // PORT REGISTERS
   logic [1:0] arready_q, rvalid_q, rlast_q;
+  logic [1:0] rd_withheld_q;  // RVALID low while a beat was eligible, by r_gap_pct
   logic [3:0] rid_q[2];
   logic [1:0] rresp_q[2];
   logic [1023:0] rdata_q[2];
@@ -573,6 +574,7 @@ module kt_tb_axi_mem (
     end
 
     // next beat
+    rd_withheld_q[port] <= 1'b0;
     if (!presenting) begin
       if (open_rd_valid[port] && !rd_interleave[port]) pick.push_back(find_rd(open_rd[port]));
       else foreach (rdq[i]) if (rd_eligible(i, port)) pick.push_back(i);
@@ -596,6 +598,7 @@ module kt_tb_axi_mem (
       end else begin
         rvalid_q[port] <= 1'b0;
         rlast_q[port]  <= 1'b0;
+        rd_withheld_q[port] <= pick.size() != 0;
       end
     end
 
@@ -721,6 +724,7 @@ module kt_tb_axi_mem (
     arready_q <= '0;
     rvalid_q  <= '0;
     rlast_q   <= '0;
+    rd_withheld_q <= '0;
     awready_q <= 1'b0;
     wready_q  <= 1'b0;
     bvalid_q  <= 1'b0;

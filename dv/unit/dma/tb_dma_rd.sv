@@ -319,6 +319,58 @@ module tb_dma_rd;
     end
   end
 
+  // READ RATE AT THE PORTS
+  // Index 0 is the sample port and index 1 the channel port, as in the memory model. The window
+  // runs from a port's first beat to its last, so it holds neither the first latency nor a drain.
+  // A cycle of the window that is neither a beat nor withheld by the memory is idle, and the
+  // bursts outstanding then tell an exhausted ID pool from a late address.
+  bit rate_on = 1'b0;
+  longint unsigned port_beats[2];
+  longint unsigned port_withheld[2];
+  longint unsigned port_first[2];
+  longint unsigned port_last[2];
+  longint unsigned withheld_first[2];  // withheld cycles before the first beat
+  longint unsigned withheld_last[2];  // withheld cycles up to the last beat
+  longint unsigned idle_full[2];  // idle cycles with every ID outstanding
+  longint unsigned idle_full_last[2];
+  int unsigned port_open[2];  // bursts from AR to the beat with RLAST
+
+  function automatic void rate_clear();
+    port_beats = '{0, 0};
+    port_withheld = '{0, 0};
+    idle_full = '{0, 0};
+    idle_full_last = '{0, 0};
+  endfunction
+
+  always @(posedge clk) begin
+    logic [1:0] ar_taken, beat, last_beat, shown;
+    ar_taken = {chn_arvalid && chn_arready, smp_arvalid && smp_arready};
+    beat = {chn_rvalid && chn_rready, smp_rvalid && smp_rready};
+    last_beat = beat & {chn_rlast, smp_rlast};
+    shown = {chn_rvalid, smp_rvalid};
+    if (!rst_n) port_open = '{0, 0};
+    else begin
+      for (int p = 0; p < 2; p++) begin
+        if (rate_on) begin
+          if (u_mem.rd_withheld_q[p] === 1'b1) port_withheld[p]++;
+          else if (!shown[p] && port_open[p] == 16) idle_full[p]++;
+          if (beat[p]) begin
+            if (port_beats[p] == 0) begin
+              port_first[p] = u_clkrst.cycle;
+              withheld_first[p] = port_withheld[p];
+              idle_full[p] = 0;
+            end
+            port_beats[p]++;
+            port_last[p] = u_clkrst.cycle;
+            withheld_last[p] = port_withheld[p];
+            idle_full_last[p] = idle_full[p];
+          end
+        end
+        port_open[p] = port_open[p] + int'(ar_taken[p]) - int'(last_beat[p]);
+      end
+    end
+  end
+
   // ERROR EVENTS
   int unsigned err_ready_pct = 70;
   event_t chn_events[$];
@@ -514,9 +566,16 @@ module tb_dma_rd;
              u_chn_client.beats_seen, u_smp_client.beats_seen);
   endtask
 
-  function automatic real rate(input longint unsigned beats, input longint unsigned first,
-                               input longint unsigned last);
-    return real'(beats) / real'(last - first + 1);
+  // One beat per cycle less the withheld share, on the window of the port
+  function automatic bit rate_met(input string name, input int p, output real rate);
+    longint unsigned window = port_last[p] - port_first[p] + 1;
+    longint unsigned withheld = withheld_last[p] - withheld_first[p];
+    longint unsigned idle = window - port_beats[p] - withheld;
+    rate = real'(port_beats[p]) / real'(window);
+    $display("[tb] read rate %s: %0d beats in %0d cycles, %.3f beats/cycle, %0d withheld (%.3f), bound %.3f, %0d idle, %0d of them with 16 bursts outstanding",
+             name, port_beats[p], window, rate, withheld, real'(withheld) / real'(window),
+             1.0 - real'(withheld) / real'(window), idle, idle_full_last[p]);
+    return port_beats[p] + withheld >= window;
   endfunction
 
   // SCENARIOS
@@ -540,6 +599,8 @@ module tb_dma_rd;
     // Tile-shaped rows, 48 beats of 64 bytes and 24 beats of 128 bytes, some across 4 KB.
     u_mem.set_read_port(0, 200, 10, 10, 1, 1);
     u_mem.set_read_port(1, 200, 10, 10, 1, 1);
+    rate_clear();
+    rate_on = 1'b1;
     for (int k = 0; k < 400; k++) begin
       u_chn_client.post(ChnBase + addr_t'((k * 3072 + (k % 5) * 64) % (RegionBytes - 8192)), 48,
                         route_of(key, k % 4, KT_DST_CHAN));
@@ -548,17 +609,21 @@ module tb_dma_rd;
       key++;
     end
     wait_done("throughput");
-    chn_rate =
-        rate(u_chn_client.beats_seen, u_chn_client.first_beat_cycle, u_chn_client.last_beat_cycle);
-    smp_rate =
-        rate(u_smp_client.beats_seen, u_smp_client.first_beat_cycle, u_smp_client.last_beat_cycle);
-    $display(
-        "[tb] throughput at 200-cycle latency, 10%% AR and R withheld: chn %.3f beats/cycle, smp %.3f beats/cycle",
-        chn_rate, smp_rate);
-    if (chn_rate < 0.85 || smp_rate < 0.85)
-      $fatal(1, "[tb] sustained rate below 0.85 beats per cycle");
-    check_events("throughput", chn_events, none);
-    check_events("throughput", smp_events, none);
+    rate_on = 1'b0;
+    begin
+      bit chn_met = rate_met("chn", 1, chn_rate);
+      bit smp_met = rate_met("smp", 0, smp_rate);
+      check_events("throughput", chn_events, none);
+      check_events("throughput", smp_events, none);
+      // the rate has a test of its own, so that a miss leaves the rest of dma_rd its verdict
+      if ($test$plusargs("read_rate")) begin
+        if (!chn_met || !smp_met)
+          $fatal(1, "[tb] read rate below one beat per cycle less the withheld share: chn %.3f, smp %.3f",
+                 chn_rate, smp_rate);
+        $display("[tb] PASS dma_rd_rate: chn %.3f and smp %.3f beats/cycle", chn_rate, smp_rate);
+        $finish;
+      end
+    end
     u_chn_client.clear();
     u_smp_client.clear();
 
@@ -768,7 +833,7 @@ module tb_dma_rd;
       u_smp_client.clear();
     end
 
-    $display("[tb] PASS dma_rd: chn %.3f and smp %.3f beats/cycle sustained", chn_rate, smp_rate);
+    $display("[tb] PASS dma_rd: chn %.3f and smp %.3f beats/cycle sustained, rate not checked", chn_rate, smp_rate);
     $finish;
   end
 
