@@ -6,7 +6,7 @@ Every open item of the block stands here with its reason, and each measured figu
 Failing tests
 -------------
 
-- Test ``top_promotion_rate`` fails, because a 24-RB job at 64 antennas and 8 layers with every step promoted takes 13,823 cycles against 13,334 in exact mode at seed 1 (3.7% more, ``make test-top_promotion_rate``), and the test allows 1% more. On the RTL before the packer's larger gathers it took 12,804 cycles against 12,321 (3.9%), and the whole loss lay in the job's last group. Its 12 subcarriers leave at 24 cycles each once their inverses are known, and the base inverse was in the store 139 cycles after the job's last subcarrier arrived, so the last one could not leave before 139 + 12 x 24 = 427 cycles, against the 422 that the test allowed. That trace has not been repeated on this RTL. No change inside the scheduler meets the test, and the trace of the group is in ``doc/design.rst`` (section "Scheduler"). Meeting it needs a shorter Cholesky latency for the base, a faster step engine, or Cholesky inverses computed ahead of the step result.
+- Test ``top_promotion_rate`` fails, because a 24-RB job at 64 antennas and 8 layers with every step promoted takes up to 13,824 cycles against 13,334 in exact mode (3.7% more, seeds 5 and 8 of ``make test-top_promotion_rate SEED=n`` for n = 1 to 20), and the test allows 1% more. The seed draws the channels and samples, but the test's memory withholds no ready, and exact mode took 13,334 cycles at every seed and full promotion 13,823 or 13,824. Its figure therefore holds for the channels the seed draws and not for a memory that withholds ready, which the test does not run. On the RTL before the packer's larger gathers it took 12,804 cycles against 12,321 (3.9%), and the whole loss lay in the job's last group. Its 12 subcarriers leave at 24 cycles each once their inverses are known, and the base inverse was in the store 139 cycles after the job's last subcarrier arrived, so the last one could not leave before 139 + 12 x 24 = 427 cycles, against the 422 that the test allowed. That trace has not been repeated on this RTL. No change inside the scheduler meets the test, and the trace of the group is in ``doc/design.rst`` (section "Scheduler"). Meeting it needs a shorter Cholesky latency for the base, a faster step engine, or Cholesky inverses computed ahead of the step result.
 - Test ``dma_rd_rate`` fails, because the sample read manager moves 0.883 beats per cycle at 200-cycle latency with 10% of ``RVALID`` withheld, against one beat per cycle less the withheld share, which is 0.901 there (``make test-dma_rd_rate``, 9,600 beats in 10,867 cycles with 1,075 withheld). The channel manager meets its bound at 0.903 (19,200 beats in 21,270 cycles with 2,070 withheld). At seeds 1 to 6 the sample manager measured 0.882 to 0.888 against bounds of 0.898 to 0.903, and the channel manager met its bound with no idle cycle. The window runs from the port's first beat to its last, so it holds neither the first latency nor the drain, and the test allows no cycle beyond the withheld ones.
 - The sample manager runs out of IDs. The test's rows of 24 beats of 128 bytes cross a 4 KB boundary in 8 of every 12 requests, so its bursts average 14.4 beats and 16 IDs hold about 230 beats. Each ID stays reserved for the 200-cycle latency, for the delivery of its burst, which the memory interleaves with the others, and for four cycles from the final beat to the next address handshake on that ID. At seed 1, 128 of the 192 idle cycles in the window had all 16 bursts outstanding and the other 64 had 15, and at seeds 2 to 6 about half of 132 to 196 idle cycles (47% to 54%) had all 16. The channel rows of 48 beats of 64 bytes give bursts of 28.2 beats on average, which cover the latency with the same 16 IDs. Meeting the bound needs more read IDs, longer bursts or an earlier release of the ID, and none of these is a slip of a line or two.
 
@@ -18,7 +18,7 @@ No feature of the specification is missing from the default build. Every unit ru
 Targets not met or not measured
 -------------------------------
 
-- Adaptive mode with every step promoted is to run no slower than exact mode. On the full carrier it takes 121,614 cycles alone against 120,919 (0.57% more) and 119,835 cycles per slot for two slots back to back against 119,371 (0.39% more), so ``make perf`` fails on both comparisons. A 24-RB job takes 3.7% longer (``top_promotion_rate``, listed above). The other lines of ``make perf`` pass.
+- Adaptive mode with every step promoted is to run no slower than exact mode. On the full carrier it takes up to 0.66% longer alone (121,722 cycles against 120,919) and up to 0.43% longer per slot for two slots back to back (119,884 against 119,371), both at seed 1 of seeds 1 to 4 of ``make perf-promotion``. That target runs only this comparison of ``make perf``, on channels drawn for it. The other seeds gave 0.41% to 0.51% alone and -0.06% to 0.32% for two slots. ``make perf`` fails on both comparisons at seed 1 as well, and its other lines pass. A 24-RB job takes up to 3.7% longer (``top_promotion_rate``, listed above).
 - A 270-RB adaptive job at 64 antennas and 8 layers takes 175,692 cycles with one DFT-s-OFDM layer and 214,935 with two (``make perf``, design figures), against 119,630 per CP-OFDM slot of 273 RBs. The second layer adds 39,243 cycles, about one point per cycle, but the first adds about 56,000. The rest is close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles). That reading of the figures has not been measured.
 - An exact job at 32 antennas, 16 layers and 136 RBs takes 134,062 cycles (``make perf``, design figure), 82.1 cycles per subcarrier, against the Gram array's 41 and the 58 window words per subcarrier of the scheduler at 16 layers. The figure is close to the Cholesky interval C(U) = 82 of the cycle bound, but what sets it has not been traced.
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 69 ps to spare (``make synth``), but three units miss the clock on the unbuffered netlist, by up to 12,190.2 ps in the IDFT behind an inverter that drives 328 loads unbuffered (``make synth-paths``). The clock has not been timed on a layout of the full design. The figures per unit are in ``doc/design.rst`` (section "Synthesis of the units").
@@ -105,8 +105,8 @@ Accuracy and error bounds
 - In approximate mode at 40 dB between layers, steps pass only at two layers or at low SNR in ``top_bound``. At four or eight layers and 30 dB every such step is promoted, so the bound is held there on few layers only. The bound monitor assumes that job IDs are unique within a run, which every test keeps.
 - The robustness share of target 3 takes a step as over the bound from a double-precision base inverse, while the design steps from an 18-bit one. Steps within that rounding of tau can go either way, which the 99% share allows.
 - In ``adaptive_accuracy`` at 3% delay spread every non-base step exceeds tau = 2^-5 in the float model as well, so the -30 dB figure there rests on promotion. The jobs at 1% delay spread carry steps that pass.
-- ``make perf`` draws channels with taps up to 40 samples of a 4096-point symbol (1%), so target 1 is measured at the promotion load of the channels it draws, which at seed 1 on this RTL is 0 and 4 of the 3,003 steps of each job, against 317 and 309 on the RTL before the packer's larger gathers. Full promotion is measured apart, on jobs with tau = 0. ``top_promotion_rate`` compares full promotion with exact mode within 1%, because the two runs see different channel data.
-- ``make perf`` draws each job's inputs when the job is built, after the earlier jobs have run, so a change of timing gives later jobs other channels. On the earlier RTL at seeds 2 and 3 full promotion was 1.18% slower and 0.09% faster than exact mode alone, and 0.14% and 0.37% slower in two slots, so the full-promotion comparison of ``make perf`` varies with the seed by more than the margin it tests. ``make perf`` has run at seed 1 only on this RTL.
+- ``make perf`` draws channels with taps up to 40 samples of a 4096-point symbol (1%), so target 1 is measured at the promotion load of the channels it draws, which at seed 1 on this RTL is 0 and 4 of the 3,003 steps of each job, against 317 and 309 on the RTL before the packer's larger gathers. Full promotion is measured apart, on jobs with tau = 0. ``top_promotion_rate`` compares full promotion with exact mode within 1%, because the two runs see different channel data, although at seeds 1 to 20 the channel data moved its cycle counts by one cycle at most.
+- ``make perf`` draws each job's inputs when the job is built, after the earlier jobs have run, so a change of timing gives later jobs other channels. On the earlier RTL at seeds 2 and 3 full promotion was 1.18% slower and 0.09% faster than exact mode alone, and 0.14% and 0.37% slower in two slots, so the full-promotion comparison of ``make perf`` varies with the seed by more than the margin it tests. On this RTL ``make perf`` has run at seed 1 only, and its full-promotion comparison alone at seeds 1 to 4 (``make perf-promotion``).
 - The IDFT error bound is not derived for every input. The estimate for twiddle errors that line up under a saturated peak is about 20 LSB against the peak limit of 22 LSB. Full-scale corners reach 0.08 of the RMS limit and 0.25 of the peak limit (``make test-model_idft_saturation``), and inputs that gather their energy into one stage reach 0.45 and 0.29 (``make test-model_idft_gathered``). ``make test-idft`` holds the bound against ``numpy.fft`` on 97 transforms of one seed only.
 - The precoder's error bound is a first-order bound and is claimed only where ``kappa^1.5 U 2^-14.5 <= 1/8``. Of the 90 drawn blocks of ``make test-precoder``, 9 (square 16-antenna channels and identical users) are outside that range and are held bit-exact only. After a loading of 2^-8 the 34 ``LOADED`` RBs of ``make test-model_selftest`` (identical layers without noise) have kappa from 170 to several hundred, so none of them is inside the claim. Their weights are held only against the float value of their own inverse, with the hn and output terms of the bound.
 - The precoder test takes X as the correctly rounded inverse of A' in most RBs. Only 12 RBs take the Cholesky engine's inverse (from the C++ model), and for those the error is measured (at most 0.30 of the bound on 9 of them) but no bound is stated.

@@ -781,11 +781,31 @@
     if (precoder_built()) perf_precoder(per_slot);
   endtask
 
+  // Full promotion against exact mode alone, on channels of its own, to sweep the seed
+  task automatic perf_promotion();
+    longint unsigned exact_slot;
+    longint unsigned exact_pair;
+    longint unsigned promoted_slot;
+    if (!modes_built()) return;
+    perf_batch("exact, B 64, U 8, N 273", 0, 8, 273, 1, exact_slot);
+    perf_batch("exact, two slots, B 64, U 8, N 273", 0, 8, 273, 2, exact_pair);
+    perf_batch("adaptive S 12 with every step promoted, B 64, U 8, N 273", 1, 8, 273, 1, promoted_slot, 0);
+    check_no_slower("one slot", promoted_slot, exact_slot);
+    perf_batch("adaptive S 12 with every step promoted, two slots, B 64, U 8, N 273", 1, 8, 273, 2,
+               promoted_slot, 0);
+    check_no_slower("two slots", promoted_slot, exact_pair);
+  endtask
+
   // The half-carrier line runs last, so that the jobs before it draw the inputs they drew
-  // without it. +perf_half_carrier runs that line alone.
+  // without it. +perf_half_carrier runs that line alone, and +perf_promotion runs only the
+  // comparison of full promotion with exact mode.
   task automatic test_perf();
     set_memory(200, 200, 10, 1);
     configure(40'h00_0040_0000, 8, 65536);
+    if ($test$plusargs("perf_promotion")) begin
+      perf_promotion();
+      return;
+    end
     if (!$test$plusargs("perf_half_carrier")) perf_full_carrier();
     perf_half_carrier();
   endtask

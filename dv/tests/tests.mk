@@ -92,6 +92,11 @@ test-top_llr_order: $(TOP_TB_DEP)
 perf: $(TOP_TB)
 	$(TOP_TB) $(VERILATOR_RUN) +seed=$(SEED) +test=perf
 
+# The full-promotion comparison of make perf alone, on channels drawn for it
+.PHONY: perf-promotion
+perf-promotion: $(TOP_TB)
+	$(TOP_TB) $(VERILATOR_RUN) +seed=$(SEED) +test=perf +perf_promotion
+
 # The smoke test from unknown initial values, and the smoke test in Verilator. The Verilator build
 # of the smoke test skips C++ optimization, which halves its build time, because it runs for a few
 # thousand cycles only.
