@@ -39,6 +39,7 @@ module kt_ctl_flat
     input  logic                          pack_job_ready,
     output logic         [    KtTagW-1:0] pack_job_tag,
     output logic                          pack_job_no_data,
+    output logic         [          31:0] pack_job_cycles,
     input  logic                          err_chn_valid,
     output logic                          err_chn_ready,
     input  logic         [    KtTagW-1:0] err_chn_tag,
@@ -112,6 +113,7 @@ module kt_ctl_flat
   assign pack_job_valid = pack_link.valid;
   assign pack_job_tag = pack_link.tag;
   assign pack_job_no_data = pack_link.no_data;
+  assign pack_job_cycles = pack_link.cycles;
   assign pack_link.ready = pack_job_ready;
 
   // ERRORS

@@ -13,6 +13,7 @@ module kt_pack_flat
     output logic                              job_ready,
     input  logic         [        KtTagW-1:0] job_tag,
     input  logic                              job_no_data,
+    input  logic         [              31:0] job_cycles,
     input  logic                              llr_valid,
     output logic                              llr_ready,
     input  logic         [        KtTagW-1:0] llr_tag,
@@ -80,6 +81,7 @@ module kt_pack_flat
   assign job_link.valid = job_valid;
   assign job_link.tag = job_tag;
   assign job_link.no_data = job_no_data;
+  assign job_link.cycles = job_cycles;
   assign job_ready = job_link.ready;
 
   // INPUT LINKS

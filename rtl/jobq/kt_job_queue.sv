@@ -25,6 +25,9 @@ module kt_job_queue
   localparam int DescBeats = 2;
   localparam int Sources = 4;
   localparam int LogDepth = 4;
+  // The read manager delivers the last descriptor beat two edges after it takes RLAST, and the
+  // count leads by one more edge, so that the packer takes it over without an adder.
+  localparam logic [31:0] ArrivalCycles = 32'd4;
 
   typedef enum logic [1:0] {
     CtxFree,
@@ -53,6 +56,7 @@ module kt_job_queue
   kt_ctx_t      [    KtTags-1:0]       ctx_q;
   kt_job_err_t  [    KtTags-1:0]       err_q;
   logic         [    KtTags-1:0]       abort_q;
+  logic         [    KtTags-1:0][31:0] cycles_q;  // since the descriptor's arrival, saturating
   logic         [    KtTagW-1:0]       alloc_ptr_q;  // next context to fill
   logic         [    KtTagW-1:0]       start_ptr_q;  // next context to start
   logic         [    KtTagW-1:0]       free_ptr_q;  // oldest context
@@ -187,6 +191,26 @@ module kt_job_queue
   assign err_wr.ready = src_take[2];
   assign err_ingress.ready = src_take[3];
 
+  // ARRIVAL COUNT
+  logic desc_arrival;
+
+  assign desc_arrival = desc_rd.rsp_valid && (desc_rd.rsp_route.dst == KT_DST_DESC) &&
+      (&(desc_beats_q | (DescBeats'(1) << desc_rd.rsp_route.beat[0])));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycles_q <= '0;
+    end else begin
+      for (int tag = 0; tag < KtTags; tag++) begin
+        if (desc_arrival && (alloc_ptr_q == KtTagW'(tag))) begin
+          cycles_q[tag] <= ArrivalCycles;
+        end else if (!(&cycles_q[tag])) begin
+          cycles_q[tag] <= cycles_q[tag] + 1'b1;
+        end
+      end
+    end
+  end
+
   assign desc_err = src_take[0] && !src_fatal[0] && (src_tag[0] == alloc_ptr_q) &&
       (state_q[alloc_ptr_q] == CtxFetch);
 
@@ -200,9 +224,11 @@ module kt_job_queue
   assign pack_job.valid = start_pending && !pack_sent_q;
   assign pack_job.tag = start_ptr_q;
   assign pack_job.no_data = start_no_data;
+  assign pack_job.cycles = cycles_q[start_ptr_q];
   assign fetch_job.valid = start_pending && !start_no_data && !fetch_sent_q;
   assign fetch_job.tag = start_ptr_q;
   assign fetch_job.no_data = 1'b0;
+  assign fetch_job.cycles = '0;
 
   logic pack_done_now;
   logic fetch_done_now;

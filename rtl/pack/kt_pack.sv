@@ -86,7 +86,7 @@ module kt_pack
     end else begin
       for (int slot = 0; slot < Jobs; slot++) begin
         if (job_take && (job_wr_q[KtTagW-1:0] == KtTagW'(slot))) begin
-          cycles_q[slot] <= '0;
+          cycles_q[slot] <= job.cycles;
         end else if (!(&cycles_q[slot])) begin
           cycles_q[slot] <= cycles_q[slot] + 1'b1;
         end

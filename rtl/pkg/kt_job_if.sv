@@ -6,7 +6,8 @@ interface kt_job_if;
   logic              ready;
   logic [KtTagW-1:0] tag;
   logic              no_data;  // status only: BAD_DESCRIPTOR or UNSUPPORTED
+  logic [      31:0] cycles;  // since the descriptor's arrival, saturating
 
-  modport src(output valid, tag, no_data, input ready);
-  modport dst(input valid, tag, no_data, output ready);
+  modport src(output valid, tag, no_data, cycles, input ready);
+  modport dst(input valid, tag, no_data, cycles, output ready);
 endinterface
