@@ -36,11 +36,14 @@ module kt_job_queue_chk
   a_desc_req_held :
   assert property (desc_req_valid && !desc_req_ready |=> desc_req_valid && $stable(desc_req_addr));
 
+  // A halt withdraws a start that is offered and not yet taken.
   a_pack_held :
-  assert property (pack_valid && !pack_ready |=> pack_valid && $stable(pack_tag));
+  assert property (pack_valid && !pack_ready |=>
+      (pack_valid && $stable(pack_tag)) || (halted && !pack_valid));
 
   a_fetch_held :
-  assert property (fetch_valid && !fetch_ready |=> fetch_valid && $stable(fetch_tag));
+  assert property (fetch_valid && !fetch_ready |=>
+      (fetch_valid && $stable(fetch_tag)) || (halted && !fetch_valid));
 
   a_fetch_after_pack :
   assert property (fetch_valid |-> pack_tag == fetch_tag);

@@ -690,8 +690,10 @@ module kt_pack_chk
     end
   end
 
+  // A start on the last tag seen clears the record, because a job may reuse the tag of the job
+  // before it. That job's last beat cannot clear it, as an aborted job may never send it.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || (job_valid && job_ready && (job_tag == llr_tag_q))) begin
       llr_seen_q <= 1'b0;
     end else if (llr_fire && !llr_transform && !abort[llr_tag]) begin
       llr_seen_q <= 1'b1;
@@ -725,7 +727,7 @@ module kt_pack_chk
   logic [ KtScW-1:0] stat_sc_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || (job_valid && job_ready && (job_tag == stat_tag_q))) begin
       stat_seen_q <= 1'b0;
     end else if (stat_fire && !abort[stat_tag]) begin
       stat_seen_q <= 1'b1;
