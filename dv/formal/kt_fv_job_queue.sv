@@ -334,6 +334,20 @@ module kt_fv_job_queue
     end
   end
 
+  // OFFERED STARTS
+  // An offer that is not taken stays for the next cycle, unless the queue halts and withdraws it.
+  logic              pack_offered;
+  logic              fetch_offered;
+  logic [KtTagW-1:0] pack_offered_tag;
+  logic [KtTagW-1:0] fetch_offered_tag;
+
+  always_ff @(posedge clk) begin
+    pack_offered <= rst_n && pack_job.valid && !pack_ready;
+    fetch_offered <= rst_n && fetch_job.valid && !fetch_ready;
+    pack_offered_tag <= pack_job.tag;
+    fetch_offered_tag <= fetch_job.tag;
+  end
+
   // PROPERTIES
   // A reach run checks its reach assertion alone, so its counterexample shows that state.
   always_comb begin
@@ -342,6 +356,10 @@ module kt_fv_job_queue
       a_fill_not_running : assert (!check_done || !running[alloc_ptr]);
       a_start_not_running : assert (!pack_job.valid || !running[pack_job.tag]);
       a_cons_in_ring : assert ({1'b0, cons_idx} < ring_size);
+      a_pack_held : assert (!pack_offered || (pack_job.valid && pack_job.tag == pack_offered_tag) ||
+                            (ctx.halted && !pack_job.valid));
+      a_fetch_held : assert (!fetch_offered || (fetch_job.valid && fetch_job.tag == fetch_offered_tag) ||
+                             (ctx.halted && !fetch_job.valid));
     end
     if (rst_n && RingFixed && Reach == 0) begin
       a_fetch_in_ring : assert ({1'b0, fetch_idx} < ring_size);

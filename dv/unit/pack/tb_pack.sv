@@ -31,6 +31,7 @@ module tb_pack;
     longint scratch_addr;
     int unsigned rho_bar[KtMaxLayers];
     int pass_abort_beat;
+    longint queued;  // cycles from the descriptor's arrival to the offer
 
     // planned events
     int abort_mode;  // 0 none, 1 during the LLR stream, 2 after its last beat, 3 in the transform pass,
@@ -58,7 +59,8 @@ module tb_pack;
     bit prec_done;
     bit fenced;
     bit [KtMaxLayers-1:0] dfts_pulsed;
-    longint arrival;
+    longint arrival;  // edge of the descriptor's RLAST, before the start
+    longint record_formed;
     longint status_request;
     int worst;
     bit first_data_write;
@@ -310,6 +312,7 @@ module tb_pack;
       job.rho_bar[layer] = ($urandom_range(5) == 0) ? 20'hF_FFFF : $urandom_range(20'hF_FFFF);
     end
     job.extra_tokens = $urandom_range(20);
+    job.queued = $urandom_range(5000);
     job.abort_addr = {$urandom(), $urandom()} & 40'hFF_FFFF_FFC0;
 
     // buffers, each job in its own address range
@@ -388,11 +391,24 @@ module tb_pack;
     return context_value;
   endfunction
 
+  // The queue offers the count at the edge that ends the cycle plus one, so the packer takes it
+  // over as it stands.
+  function automatic logic [31:0] arrival_count(pack_job job, longint edge_index);
+    longint count;
+    count = edge_index - job.arrival;
+    return (count > 64'hFFFF_FFFF) ? 32'hFFFF_FFFF : 32'(count);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.status_load) jobs[done_index].record_formed = cycle;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       job_link.valid <= 1'b0;
       job_link.tag <= '0;
       job_link.no_data <= 1'b0;
+      job_link.cycles <= '0;
       ctx_link.ctx <= '0;
       ctx_link.valid <= '0;
       ctx_link.abort <= '0;
@@ -408,7 +424,6 @@ module tb_pack;
         pack_job job;
         job = jobs[issue_index];
         job.handed = 1'b1;
-        job.arrival = cycle;
         active_job[job.tag] = job.index;
         if (!job.no_data) pipe_busy[job.tag] <= 1'b1;
         job_link.valid <= 1'b0;
@@ -426,6 +441,10 @@ module tb_pack;
         job_link.valid <= 1'b1;
         job_link.tag <= KtTagW'(job.tag);
         job_link.no_data <= job.no_data;
+        job.arrival = cycle - job.queued;
+        job_link.cycles <= arrival_count(job, cycle + 2);
+      end else if (job_link.valid) begin
+        job_link.cycles <= arrival_count(jobs[issue_index], cycle + 2);
       end
 
       // A job of abort mode 4 is aborted as soon as the packer has taken the last beat of its pass.
@@ -1141,9 +1160,9 @@ module tb_pack;
              words[5], words[6], {clipped[15:0], flagged[15:0]}, {failed[15:0], loaded[15:0]},
              promoted);
     end
-    if (cycles == 0 || longint'(cycles) > job.status_request - job.arrival) begin
-      $fatal(1, "pack: job %0d record cycles %0d, request %0d cycles after arrival", job.index,
-             cycles, job.status_request - job.arrival);
+    if (cycles != arrival_count(job, job.record_formed) || job.status_request <= job.record_formed) begin
+      $fatal(1, "pack: job %0d record cycles %0d, formed %0d and requested %0d cycles after arrival",
+             job.index, cycles, job.record_formed - job.arrival, job.status_request - job.arrival);
     end
     for (int word = 8; word < 16; word++) begin
       if (words[word] != 0)
@@ -1248,6 +1267,21 @@ module tb_pack;
   int     phase_done;
   longint phase_cycle;
 
+  task automatic wait_phase();
+    phase_done = done_index;
+    phase_cycle = cycle;
+    while (done_index < job_count) begin
+      @(posedge clk);
+      if (done_index != phase_done) begin
+        phase_done  = done_index;
+        phase_cycle = cycle;
+      end else if (cycle - phase_cycle > PhaseJobCycles) begin
+        $fatal(1, "pack: watchdog, job %0d with %0d layers not done %0d cycles after the job before it",
+               done_index, jobs[done_index].layers, PhaseJobCycles);
+      end
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("jobs=%d", job_count)) job_count = DefaultJobs;
     if (job_count < 24) $fatal(1, "pack: +jobs below 24 leaves planned cases out");
@@ -1277,21 +1311,50 @@ module tb_pack;
       abort_request.push_back(1'b0);
       job_count++;
     end
-    phase_done = done_index;
-    phase_cycle = cycle;
-    while (done_index < job_count) begin
-      @(posedge clk);
-      if (done_index != phase_done) begin
-        phase_done  = done_index;
-        phase_cycle = cycle;
-      end else if (cycle - phase_cycle > PhaseJobCycles) begin
-        $fatal(1, "pack: watchdog, job %0d with %0d layers not done %0d cycles after the job before it",
-               done_index, jobs[done_index].layers, PhaseJobCycles);
-      end
-    end
+    wait_phase();
     if (llr_high_beats == 0) $fatal(1, "pack: plan not exercised: no beat of layers 16 and up");
     $display("pack: %0d jobs with 0 or 17 to 31 layers and %0d legal jobs after them, %0d beats of layers 16 and up",
              (job_count - main_jobs) / 2, (job_count - main_jobs) / 2, llr_high_beats);
+
+    // TAG REUSE AND LONG WAITS
+    // Three jobs without data let the next job with data start on the tag of the one before
+    // them, once after a job that completes and once after one aborted in its LLR stream.
+    // Two descriptors arrived about 2^32 cycles before their start, so their counts saturate,
+    // one while the job runs and one before it is offered.
+    main_jobs = job_count;
+    for (int group = 0; group < 2; group++) begin
+      for (int position = 0; position < 5; position++) begin
+        pack_job job;
+        job = make_job(job_count);
+        if (position >= 1 && position <= 3) begin
+          job.no_data = 1'b1;
+          job.early_code = (position == 2) ? KT_CODE_UNSUPPORTED : KT_CODE_BAD_DESCRIPTOR;
+          job.early_detail = (position == 2) ? 0 : 1;
+          job.dfts = 0;
+        end
+        if (group == 1 && position == 0) begin
+          job.abort_mode = 1;
+          job.abort_beat = job.sc_count() * KtSymbols * job.quads() / 2;
+          job.abort_detail = 1;
+          job.queued = 64'h1_0000_0000 + 5;
+        end
+        if (group == 0 && position == 4) job.queued = 64'hFFFF_FFFF - 100;
+        jobs.push_back(job);
+        abort_request.push_back(1'b0);
+        job_count++;
+      end
+    end
+    wait_phase();
+    for (int group = 0; group < 2; group++) begin
+      if (jobs[main_jobs+5*group+4].tag != jobs[main_jobs+5*group].tag) begin
+        $fatal(1, "pack: plan not exercised: job %0d does not reuse the tag of job %0d",
+               main_jobs + 5 * group + 4, main_jobs + 5 * group);
+      end
+    end
+    if (!jobs[main_jobs+5].aborted) begin
+      $fatal(1, "pack: plan not exercised: job %0d was not aborted", main_jobs + 5);
+    end
+    $display("pack: 2 jobs on a reused tag after jobs without data, 2 saturated counts");
 
     repeat (100) @(posedge clk);
     if (wr_link.b_valid || completions.size() != 0 || requests.size() != 0 || write_count.size() != 0) begin
