@@ -90,7 +90,7 @@ All links are valid/ready handshakes unless stated otherwise, and every unit tha
      - context table, ``valid``, ``abort`` and first error per tag. ``abort`` is set by the first read error, timeout or sequence error of the job and stays set until the context is freed
    * - ``kt_job_if``
      - job queue, tile fetch and packer
-     - job starts in ring order. The packer sees every job, tile fetch only jobs with data. A job reaches the packer no later than tile fetch
+     - job starts in ring order. The packer sees every job, tile fetch only jobs with data. A job reaches the packer no later than tile fetch. The packer's start carries the job's count for status word 0x1C, which the queue starts when the descriptor's last beat arrives and the packer continues. An offered start may be withdrawn without a handshake only when the queue halts, and it is offered again after ``HALT_CLEAR``
    * - ``kt_rd_if``
      - tile fetch or job queue, DMA
      - a request of 1 to 256 beats with a route (tag, destination, tile, row, first beat). The DMA returns each beat once with the route's beat index counting up, in any order between requests. Beats of aborted jobs and of bursts with an error are dropped and never returned. Responses have no ready

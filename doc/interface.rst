@@ -436,7 +436,7 @@ Status record
    * - 0x18
      - [15:0] subcarriers with ``PROMOTED``, [31:16] zero
    * - 0x1C
-     - cycles from the descriptor's arrival to the status write, saturating
+     - clock edges from the one at which the descriptor's last read beat (``RLAST``) is accepted to the one at which the record is formed, saturating at 0xFFFFFFFF. On an idle write port ``AWVALID`` of the status write is first sampled high at the third edge after the record is formed
    * - 0x20 to 0x3F
      - zero
    * - 0x40 + 4 l
