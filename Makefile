@@ -46,6 +46,7 @@ include $(wildcard dv/tests/jobpath.mk)
 include $(wildcard dv/tests/dfts.mk)
 include $(wildcard dv/tests/prec.mk)
 include $(wildcard dv/tests/faults.mk)
+include $(wildcard dv/tests/queue.mk)
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 

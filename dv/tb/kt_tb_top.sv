@@ -570,6 +570,7 @@ module kt_tb_top #(
 `include "kt_tb_tests_prec.svh"
 `include "kt_tb_tests_faults.svh"
 `include "kt_tb_tests_abort.svh"
+`include "kt_tb_tests_queue.svh"
 
   // TEST PROCESSES
   // Tests run in processes of their own, one per test or per group, because Verilator compiles

@@ -1,0 +1,139 @@
+  // QUEUED JOB TESTS
+  // Included in kt_tb_top after kt_tb_tests.svh, whose helpers these tests reuse.
+
+  // DESCRIPTOR AND STATUS EDGES
+  // Edges are counted as u_clkrst.cycle + 1 in both places, so that the span between them does not
+  // depend on the order of the processes that wake at one clock edge.
+  bit              queue_watch = 0;
+  int              queue_desc_seq[16];  // descriptor read on each channel read ID, -1 for none
+  longint unsigned queue_arrival[int unsigned];  // descriptor RLAST edge of each job, by seq
+  longint unsigned queue_status_aw[int unsigned];  // AW edge of the first line of each status record
+
+  initial foreach (queue_desc_seq[i]) queue_desc_seq[i] = -1;
+
+  function automatic int queue_job_at_ring(input int unsigned index);
+    foreach (jobs[i])
+      if (jobs[i].ring_index == index && !jobs[i].checked && !queue_arrival.exists(jobs[i].seq)) return i;
+    return -1;
+  endfunction
+
+  always @(posedge clk)
+    if (!rst_n) foreach (queue_desc_seq[i]) queue_desc_seq[i] = -1;
+    else if (queue_watch) begin
+      automatic longint unsigned now = u_clkrst.cycle + 1;
+
+      if (chn_arvalid && chn_arready && chn_araddr >= ring_base &&
+          chn_araddr < ring_base + addr_t'(256 * ring_size)) begin
+        automatic int at = queue_job_at_ring(32'((chn_araddr - ring_base) / 256));
+        queue_desc_seq[chn_arid] = at >= 0 ? int'(jobs[at].seq) : -1;
+      end
+      if (chn_rvalid && chn_rready && chn_rlast && queue_desc_seq[chn_rid] >= 0) begin
+        queue_arrival[queue_desc_seq[chn_rid]] = now;
+        queue_desc_seq[chn_rid] = -1;
+      end
+
+      if (wr_awvalid && wr_awready) begin
+        int kind;
+        automatic int index = owner_of(wr_awaddr, kind);
+        if (index >= 0 && kind == KindStatus && wr_awaddr[39:6] == jobs[index].status_addr[39:6] &&
+            !queue_status_aw.exists(jobs[index].seq))
+          queue_status_aw[jobs[index].seq] = now;
+      end
+    end
+
+  // STATUS CYCLE COUNT
+  // The record is formed before its write address is issued, so the count may fall short of the
+  // span from the descriptor's RLAST to the record's AW by the few cycles between the two. It
+  // may never exceed the span.
+  localparam int unsigned QueueCountWindow = 24;
+
+  function automatic void check_status_cycles(input int first, input string round);
+    for (int i = first; i < jobs.size(); i++) begin
+      kt_tb_job j = jobs[i];
+      logic [511:0] record;
+      longint unsigned count, span;
+      if (!j.has_status()) continue;
+      if (!queue_arrival.exists(j.seq) || !queue_status_aw.exists(j.seq)) begin
+        fail($sformatf("%s: job %0h has no descriptor arrival or status address on the ports", round, j.job_id));
+        continue;
+      end
+      // the scoreboard's own arrival, taken from the same RLAST in a process that may wake first
+      if (queue_arrival[j.seq] > j.arrival + 1 || queue_arrival[j.seq] + 1 < j.arrival)
+        fail($sformatf("%s: job %0h arrived at edge %0d, the scoreboard saw %0d", round, j.job_id,
+                       queue_arrival[j.seq], j.arrival));
+      record = u_mem.read_line(j.status_addr);
+      count = record[8*'h1C+:32];
+      span = queue_status_aw[j.seq] - queue_arrival[j.seq];
+      $display("[tb] %s: job %0h (seq %0d, %s, U %0d): arrival edge %0d, status AW edge %0d, span %0d, count %0d, short by %0d",
+               round, j.job_id, j.seq, code_name(j.code), j.layers, queue_arrival[j.seq], queue_status_aw[j.seq], span,
+               count, longint'(span) - longint'(count));
+      if (count > span)
+        fail($sformatf("%s: job %0h counts %0d cycles, more than the %0d from its descriptor's RLAST at edge %0d to its status AW at edge %0d",
+                       round, j.job_id, count, span, queue_arrival[j.seq], queue_status_aw[j.seq]));
+      else if (span - count > QueueCountWindow)
+        fail($sformatf("%s: job %0h counts %0d cycles, %0d short of the %0d from its descriptor's RLAST at edge %0d to its status AW at edge %0d",
+                       round, j.job_id, count, span - count, span, queue_arrival[j.seq], queue_status_aw[j.seq]));
+    end
+  endfunction
+
+  function automatic kt_tb_job queue_job();
+    return new_job(32, $urandom_range(1, 4), 2);
+  endfunction
+
+  // CFG bit 20 set, which fails check 1
+  function automatic kt_tb_job rejected_job();
+    kt_tb_job j = new_status_job();
+    j.set_field('h00, 20, 1, 1);
+    return j;
+  endfunction
+
+  task automatic test_status_cycles();
+    int first, rejected;
+    set_memory(8, 4, 0, 0);
+    configure(40'h00_0080_0000, 8, 65536);
+    queue_watch = 1;
+
+    // one doorbell
+    first = jobs.size();
+    repeat (5) submit(queue_job());
+    arm_watchdog(0);
+    doorbell();
+    close_batch();
+    check_status_cycles(first, "one doorbell");
+
+    // posted one by one while earlier jobs run
+    first = jobs.size();
+    repeat (5) begin
+      submit(queue_job());
+      arm_watchdog(0);
+      doorbell();
+      u_clkrst.wait_cycles($urandom_range(20, 400));
+    end
+    close_batch();
+    check_status_cycles(first, "one by one");
+
+    // a rejected descriptor among them, three posted together and two one by one
+    first = jobs.size();
+    rejected = $urandom_range(1, 3);
+    for (int n = 0; n < 5; n++) begin
+      kt_tb_job j = n == rejected ? rejected_job() : queue_job();
+      submit(j);
+      if (n == rejected) expect_eq("model code of the rejected descriptor", j.code, CodeBadDescriptor);
+      if (n >= 2) begin
+        arm_watchdog(0);
+        doorbell();
+        u_clkrst.wait_cycles($urandom_range(20, 400));
+      end
+    end
+    close_batch();
+    check_status_cycles(first, "with a rejected descriptor");
+    queue_watch = 0;
+  endtask
+
+  // TEST PROCESSES
+  initial begin
+    enter_test_process();
+    if (test_is("top_status_cycles")) test_status_cycles();
+    leave_test_process();
+  end
+
