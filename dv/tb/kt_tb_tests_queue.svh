@@ -130,6 +130,79 @@
     queue_watch = 0;
   endtask
 
+  // TAG REUSE
+  // Jobs that end without data between two good jobs, so that the second good job takes a context
+  // tag last used by the first. Every record is checked against the model by the batch, and the
+  // bound checkers must stay quiet.
+  function automatic kt_tb_job reuse_job();
+    return new_job(16, $urandom_range(1, 4), 1);
+  endfunction
+
+  // A read error on the first channel line of the job, which its first tile burst holds
+  function automatic kt_tb_job aborted_job();
+    kt_tb_job j = reuse_job();
+    addr_t at = j.get_addr('h38);
+    add_error(at, at, 0, 1);
+    return j;
+  endfunction
+
+  task automatic tag_reuse_phase(input string what, input kt_tb_job first, input kt_tb_job between[$]);
+    kt_tb_job last;
+    $display("[tb] tag reuse: good job, %s, good job", what);
+    submit(first);
+    foreach (between[i]) begin
+      submit(between[i]);
+      $display("[tb] tag reuse: job %0h between, model code %s detail %0d", between[i].job_id,
+               code_name(between[i].code), between[i].detail);
+    end
+    last = reuse_job();
+    submit(last);
+    expect_eq("model code of the first good job", first.code, CodeOk);
+    expect_eq("model code of the second good job", last.code, CodeOk);
+    arm_watchdog(0);
+    doorbell();
+    close_batch();
+    clear_errors();
+  endtask
+
+  task automatic test_tag_reuse();
+    kt_tb_job first, between[$];
+    set_memory(8, 4, 0, 0);
+    configure(40'h00_00C0_0000, 8, 65536);
+
+    // rejected descriptors
+    first = reuse_job();
+    repeat (3) between.push_back(rejected_job());
+    tag_reuse_phase("three rejected descriptors", first, between);
+    foreach (between[i]) begin
+      expect_eq("model code of a rejected descriptor", between[i].code, CodeBadDescriptor);
+      expect_eq("model detail of a rejected descriptor", between[i].detail, 1);
+    end
+
+    // descriptors asking for parts not built
+    between.delete();
+    if (caps[1:0] == 2'b11) $display("[tb] tag reuse: IDFT and precoder export built, no descriptor gives UNSUPPORTED");
+    else begin
+      first = reuse_job();
+      for (int i = 0; i < 3; i++) between.push_back(unsupported_job(caps[0] ? 3 : caps[1] ? 2 : 2 + i % 2));
+      tag_reuse_phase("three unsupported descriptors", first, between);
+      foreach (between[i]) expect_eq("model code of an unsupported descriptor", between[i].code, CodeUnsupported);
+    end
+
+    // an aborted job, alone and with two rejected descriptors behind it
+    between.delete();
+    first = reuse_job();
+    between.push_back(aborted_job());
+    tag_reuse_phase("an aborted job", first, between);
+    expect_eq("model code of the aborted job", between[0].code, CodeAborted);
+    between.delete();
+    first = reuse_job();
+    between.push_back(aborted_job());
+    repeat (2) between.push_back(rejected_job());
+    tag_reuse_phase("an aborted job and two rejected descriptors", first, between);
+    expect_eq("model code of the aborted job", between[0].code, CodeAborted);
+  endtask
+
   // TEST PROCESSES
   initial begin
     enter_test_process();
@@ -137,3 +210,8 @@
     leave_test_process();
   end
 
+  initial begin
+    enter_test_process();
+    if (test_is("top_tag_reuse")) test_tag_reuse();
+    leave_test_process();
+  end
