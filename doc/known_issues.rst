@@ -6,7 +6,7 @@ Every open item of the block stands here with its reason, and each measured figu
 Failing tests
 -------------
 
-- Test ``top_promotion_rate`` fails, because a 24-RB job at 64 antennas and 8 layers with every step promoted takes up to 13,824 cycles against 13,334 in exact mode (3.7% more, seeds 5 and 8 of ``make test-top_promotion_rate SEED=n`` for n = 1 to 20), and the test allows 1% more. The seed draws the channels and samples, but the test's memory withholds no ready, and exact mode took 13,334 cycles at every seed and full promotion 13,823 or 13,824. Its figure therefore holds for the channels the seed draws and not for a memory that withholds ready, which the test does not run. On the RTL before the packer's larger gathers it took 12,804 cycles against 12,321 (3.9%), and the whole loss lay in the job's last group. Its 12 subcarriers leave at 24 cycles each once their inverses are known, and the base inverse was in the store 139 cycles after the job's last subcarrier arrived, so the last one could not leave before 139 + 12 x 24 = 427 cycles, against the 422 that the test allowed. That trace has not been repeated on this RTL. No change inside the scheduler meets the test, and the trace of the group is in ``doc/design.rst`` (section "Scheduler"). Meeting it needs a shorter Cholesky latency for the base, a faster step engine, or Cholesky inverses computed ahead of the step result.
+- Test ``top_promotion_rate`` fails, because a 24-RB job at 64 antennas and 8 layers with every step promoted takes up to 13,824 cycles against 13,334 in exact mode (3.7% more, seeds 5 and 8 of ``make test-top_promotion_rate SEED=n`` for n = 1 to 20), and the test allows 1% more. The seed draws the channels and samples, but the test's memory withholds no ready, and exact mode took 13,334 cycles at every seed and full promotion 13,823 or 13,824. With ready withheld on 10% of cycles (``TOP_PLUSARGS=+stall_pct=10``) the same seeds take up to 4.2% longer (14,646 cycles against 14,060 at seed 15) and at least 3.0%. The exact and the promoted job of the test draw channels of their own. On the RTL before the packer's larger gathers it took 12,804 cycles against 12,321 (3.9%), and the whole loss lay in the job's last group. Its 12 subcarriers leave at 24 cycles each once their inverses are known, and the base inverse was in the store 139 cycles after the job's last subcarrier arrived, so the last one could not leave before 139 + 12 x 24 = 427 cycles, against the 422 that the test allowed. That trace has not been repeated on this RTL. No change inside the scheduler meets the test, and the trace of the group is in ``doc/design.rst`` (section "Scheduler"). Meeting it needs a shorter Cholesky latency for the base, a faster step engine, or Cholesky inverses computed ahead of the step result.
 - Test ``dma_rd_rate`` fails, because the sample read manager moves 0.883 beats per cycle at 200-cycle latency with 10% of ``RVALID`` withheld, against one beat per cycle less the withheld share, which is 0.901 there (``make test-dma_rd_rate``, 9,600 beats in 10,867 cycles with 1,075 withheld). The channel manager meets its bound at 0.903 (19,200 beats in 21,270 cycles with 2,070 withheld). At seeds 1 to 6 the sample manager measured 0.882 to 0.888 against bounds of 0.898 to 0.903, and the channel manager met its bound with no idle cycle. The window runs from the port's first beat to its last, so it holds neither the first latency nor the drain, and the test allows no cycle beyond the withheld ones.
 - The sample manager runs out of IDs. The test's rows of 24 beats of 128 bytes cross a 4 KB boundary in 8 of every 12 requests, so its bursts average 14.4 beats and 16 IDs hold about 230 beats. Each ID stays reserved for the 200-cycle latency, for the delivery of its burst, which the memory interleaves with the others, and for four cycles from the final beat to the next address handshake on that ID. At seed 1, 128 of the 192 idle cycles in the window had all 16 bursts outstanding and the other 64 had 15, and at seeds 2 to 6 about half of 132 to 196 idle cycles (47% to 54%) had all 16. The channel rows of 48 beats of 64 bytes give bursts of 28.2 beats on average, which cover the latency with the same 16 IDs. Meeting the bound needs more read IDs, longer bursts or an earlier release of the ID, and none of these is a slip of a line or two.
 
@@ -18,7 +18,7 @@ No feature of the specification is missing from the default build. Every unit ru
 Targets not met or not measured
 -------------------------------
 
-- Adaptive mode with every step promoted is to run no slower than exact mode. On the full carrier it takes up to 0.66% longer alone (121,722 cycles against 120,919) and up to 0.43% longer per slot for two slots back to back (119,884 against 119,371), both at seed 1 of seeds 1 to 4 of ``make perf-promotion``. That target runs only this comparison of ``make perf``, on channels drawn for it. The other seeds gave 0.41% to 0.51% alone and -0.06% to 0.32% for two slots. ``make perf`` fails on both comparisons at seed 1 as well, and its other lines pass. A 24-RB job takes up to 3.7% longer (``top_promotion_rate``, listed above).
+- Adaptive mode with every step promoted is to run no slower than exact mode. On the full carrier it takes up to 0.66% longer alone (121,722 cycles against 120,919) and up to 0.43% longer per slot for two slots back to back (119,884 against 119,371), both at seed 1 of seeds 1 to 4 of ``make perf-promotion``. That target runs only this comparison of ``make perf``, on channels drawn for it. The other seeds gave 0.41% to 0.51% alone and -0.06% to 0.32% for two slots. ``make perf`` fails on both comparisons at seed 1 as well, and its other lines pass. A 24-RB job takes up to 4.2% longer with ready withheld on 10% of cycles and up to 3.7% longer without (``top_promotion_rate``, listed above).
 - A 270-RB adaptive job at 64 antennas and 8 layers takes 175,692 cycles with one DFT-s-OFDM layer and 214,935 with two (``make perf``, design figures), against 119,630 per CP-OFDM slot of 273 RBs. The second layer adds 39,243 cycles, about one point per cycle, but the first adds about 56,000. The rest is close to the fill of the IDFT's four stage buffers and its output buffer (5 x 3,240 cycles). That reading of the figures has not been measured.
 - An exact job at 32 antennas, 16 layers and 136 RBs takes 134,062 cycles (``make perf``, design figure), 82.1 cycles per subcarrier, against the Gram array's 41 and the 58 window words per subcarrier of the scheduler at 16 layers. The figure is close to the Cholesky interval C(U) = 82 of the cycle bound, but what sets it has not been traced.
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 69 ps to spare (``make synth``), but three units miss the clock on the unbuffered netlist, by up to 12,190.2 ps in the IDFT behind an inverter that drives 328 loads unbuffered (``make synth-paths``). The clock has not been timed on a layout of the full design. The figures per unit are in ``doc/design.rst`` (section "Synthesis of the units").
@@ -113,6 +113,8 @@ Accuracy and error bounds
 - ``top_precoder_conjugate`` measures the downlink leak only on RBs without ``LOADED``, ``FAILED`` or ``CLIP_CHANNEL`` and with at least two valid layers. Its jobs run at 20 dB SNR on 16 to 64 antennas with up to 16 layers. A square 16 x 16 channel leaks up to -5 dB in the float model as well, so it is left out.
 - The random RBs of ``make test-model_selftest`` reach EW from -34 to -14 and channel exponents from 0 to 14. The ends of the range -59 to 9 that the specification states for the precoder exponent are not exercised.
 - ``top_dfts_faded`` compares with the float model only LLRs below 120 in magnitude. Saturated LLRs are held bit-exact against the C++ model only.
+
+- The job queue starts the count of status word 0x1C at 4 when the descriptor's last beat reaches it, because the read manager hands that beat over two edges after it takes ``RLAST``. Nothing asserts that delay, so a change of the read manager's pipeline would shift the count without a failing check other than ``top_status_cycles``.
 
 Tests
 ~~~~~

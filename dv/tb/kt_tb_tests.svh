@@ -651,7 +651,9 @@
     kt_tb_job exact, promoted;
     longint unsigned exact_cycles, promoted_cycles;
     logic [511:0] record;
-    set_memory(200, 200, 0, 0);
+    int unsigned stall_pct = 0;  // ready withheld, in percent
+    void'($value$plusargs("stall_pct=%d", stall_pct));
+    set_memory(200, 200, stall_pct, 0);
     configure(40'h00_0040_0000, 8, 65536);
     if (!modes_built()) return;
 

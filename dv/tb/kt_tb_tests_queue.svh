@@ -42,9 +42,11 @@
     end
 
   // STATUS CYCLE COUNT
-  // The record is formed before its write address is issued, so the count may fall short of the
-  // span from the descriptor's RLAST to the record's AW by the few cycles between the two. It
-  // may never exceed the span.
+  // The count stops where the record is formed, and AWVALID of the status write comes at the third
+  // edge after that at the earliest, so the count falls short of the span from the descriptor's
+  // RLAST to the record's AW by at least 3. A write port busy with the job's own bursts can delay
+  // the address by a few more cycles.
+  localparam int unsigned QueueCountLead = 3;
   localparam int unsigned QueueCountWindow = 24;
 
   function automatic void check_status_cycles(input int first, input string round);
@@ -67,9 +69,9 @@
       $display("[tb] %s: job %0h (seq %0d, %s, U %0d): arrival edge %0d, status AW edge %0d, span %0d, count %0d, short by %0d",
                round, j.job_id, j.seq, code_name(j.code), j.layers, queue_arrival[j.seq], queue_status_aw[j.seq], span,
                count, longint'(span) - longint'(count));
-      if (count > span)
-        fail($sformatf("%s: job %0h counts %0d cycles, more than the %0d from its descriptor's RLAST at edge %0d to its status AW at edge %0d",
-                       round, j.job_id, count, span, queue_arrival[j.seq], queue_status_aw[j.seq]));
+      if (count + QueueCountLead > span)
+        fail($sformatf("%s: job %0h counts %0d cycles, more than %0d less than the %0d from its descriptor's RLAST at edge %0d to its status AW at edge %0d",
+                       round, j.job_id, count, QueueCountLead, span, queue_arrival[j.seq], queue_status_aw[j.seq]));
       else if (span - count > QueueCountWindow)
         fail($sformatf("%s: job %0h counts %0d cycles, %0d short of the %0d from its descriptor's RLAST at edge %0d to its status AW at edge %0d",
                        round, j.job_id, count, span - count, span, queue_arrival[j.seq], queue_status_aw[j.seq]));

@@ -12,13 +12,15 @@ TOP_SOURCES := -f $(TB_F) -f $(TOP_TB_DPI)
 TOP_DPI_SOURCES       := $(strip $(file < $(TOP_TB_DPI)))
 TOP_FOURSTATE_SOURCES := -f $(TB_F) $(TOP_DPI_SOURCES)
 CASE_DIR    := $(BUILD_DIR)/top_cases
+# extra plusargs of a top-level run, for example +stall_pct=10 of top_promotion_rate
+TOP_PLUSARGS ?=
 
 ifeq ($(SIM),verilator)
 TOP_TB_DEP := $(TOP_TB)
-TOP_RUN     = $(TOP_TB) $(VERILATOR_RUN) +seed=$(SEED)
+TOP_RUN     = $(TOP_TB) $(VERILATOR_RUN) +seed=$(SEED) $(TOP_PLUSARGS)
 else
 TOP_TB_DEP :=
-TOP_RUN     = $(call fourstate_run,$(BUILD_DIR)/top/$@,kt_tb_top,$(TOP_FOURSTATE_SOURCES),+seed=$(SEED),,kt_mud)
+TOP_RUN     = $(call fourstate_run,$(BUILD_DIR)/top/$@,kt_tb_top,$(TOP_FOURSTATE_SOURCES),+seed=$(SEED) $(TOP_PLUSARGS),,kt_mud)
 endif
 
 CORNER_CASES := corner_identical_users corner_zero_column corner_near_far corner_near_far_clip corner_clipping
