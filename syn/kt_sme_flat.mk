@@ -19,9 +19,9 @@ export CTS_ARGS = -max_skew 40
 # corners would make every input miss hold at WC by that much.
 export PORT_BUDGET_PER_CORNER = 1
 
-# Without a margin the hold repair after global routing ended at +14.2 ps on
-# the wires of global routing, and the routed wires then took about 18 ps of
-# it: hold at BC missed by 4.2 ps on six endpoints, from the input port
-# mat_data into a Y RAM macro and from X RAM entries into their read
-# registers. The repair therefore keeps 25 ps.
-export HOLD_SLACK_MARGIN = 25
+# The routed wires take back part of what the hold repair after global
+# routing leaves. A margin of 25 ps ended the repair at +25.0 ps, and the
+# routed unit then missed hold at BC by 8.7 ps, on register to register
+# paths of the step pipeline (meta) and the step storage's read registers.
+# The repair therefore keeps 45 ps.
+export HOLD_SLACK_MARGIN = 45
