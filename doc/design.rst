@@ -1127,10 +1127,10 @@ Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` 
      - +414.3 / +1,255.4 ps, TNS 0 / 0
      - +48.2 / +23.2 ps, TNS 0 / 0
    * - ``kt_pack_flat``, current RTL
-     - 68,252 (56)
-     - 74,399 nets, 0 open, 0 rule errors
-     - +303.1 / +1,424.0 ps, TNS 0 / 0
-     - +36.1 / +18.7 ps, TNS 0 / 0
+     - 68,182 (56)
+     - 74,394 nets, 0 open, 0 rule errors
+     - +258.2 / +1,470.1 ps, TNS 0 / 0
+     - +52.7 / +19.4 ps, TNS 0 / 0
    * - ``kt_dma_wr_flat``, current RTL
      - 14,636 (0)
      - 15,329 nets, 0 open, 0 rule errors
@@ -1147,10 +1147,10 @@ Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` 
      - +1,787.4 / +2,152.1 ps, TNS 0 / 0
      - +47.7 / +33.1 ps, TNS 0 / 0
    * - ``kt_ctl_flat`` (registers and job queue), current RTL
-     - 28,566 (0)
-     - 29,319 nets, 0 open, 0 rule errors
-     - +1,065.8 / +1,495.8 ps, TNS 0 / 0
-     - +29.8 / +27.6 ps, TNS 0 / 0
+     - 29,017 (0)
+     - 29,770 nets, 0 open, 0 rule errors
+     - +1,136.7 / +1,522.7 ps, TNS 0 / 0
+     - +30.3 / +30.4 ps, TNS 0 / 0
    * - ``kt_bp_sched_flat``, current RTL
      - 150,608 (210)
      - 165,469 nets, 0 open, 0 rule errors
@@ -1201,8 +1201,8 @@ The hold repair of every unit stays below 5% of its cells. The counts come from 
      - 1,828
      - 0.16%
    * - ``kt_pack_flat``
-     - 1,248
-     - 1.8%
+     - 2,232
+     - 3.3%
    * - ``kt_dma_wr_flat``
      - 120
      - 0.8%
@@ -1213,8 +1213,8 @@ The hold repair of every unit stays below 5% of its cells. The counts come from 
      - 0
      - 0%
    * - ``kt_ctl_flat``
-     - 553
-     - 1.9%
+     - 650
+     - 2.2%
    * - ``kt_bp_sched_flat``
      - 2,121
      - 1.4%
@@ -1239,7 +1239,7 @@ The transform pass holds 260 RAM macros of 128 x 64 and 23 register files of 32 
 
 The precoder unit holds the channel tap, the inverse tap and the precoder, wired as in the top. The channel tap's buffer adds 68 register files of 64 x 64 to the 166 macros of the precoder, and the core sized at 40% utilization (a die of 355 x 355 um) routes them with the flow's own macro placement. Built without a skew limit, the clock tree reached its 23,762 sinks between 313 and 598 ps at WC, and the hold repair inserted 19,045 buffers after the clock tree and 4,124 after global routing, 11.4% of 204,048 cells. The worst endpoints before the repair were the registers of the channel tap's beat stage, which take 1,044 input ports straight (-331.5 ps). ``syn/kt_precoder_flat.mk`` therefore builds the tree with ``-max_skew 40`` and counts the port budgets per corner. The tree then reaches its sinks between 436 and 467 ps at WC, and the repair inserted 2,841 hold buffers (868 after the clock tree and 1,973 after global routing), 1.5% of 183,691 cells. That layout met hold at BC with only +1.8 ps, on paths from the write registers of the X slot RAMs (``xw_data``) through one inverter into the write data of their macros, whose clock arrives about 22 ps after the register's. Without the two settings the unit had met hold at BC with +11.6 ps and setup with +592.0 / +1,275.6 ps. The file therefore also sets a hold margin of 20 ps for the repair, which then inserts 4,655 hold buffers (3,201 after the clock tree and 1,454 after global routing), 2.5% of the 185,505 cells, and the worst hold path at BC, on the same kind of path, has +13.2 ps. The table gives that layout (``make pnr PNR_UNITS=kt_precoder_flat JOBS=3``).
 
-The fetch unit holds the tile fetch and the arbiters in front of the two read managers. Each arbiter passes the read data of its manager to both of its requesters, so the unit has about 7,460 ports, nearly all of them data, and ``syn/kt_fetch_flat.mk`` gives it a die of 220 x 220 um for their pins. Its hold repair inserts one buffer, after global routing.
+The fetch unit holds the tile fetch and the arbiters in front of the two read managers. Each arbiter passes the read data of its manager to both of its requesters, so the unit has about 7,460 ports, nearly all of them data, and ``syn/kt_fetch_flat.mk`` gives it a die of 220 x 220 um for their pins. Its hold repair inserts one buffer, after global routing. Its job link gained the count of status word 0x1C, which the tile fetch does not read, and the unit laid out again on that RTL gave exactly the figures of its row.
 
 The small-matrix engine is laid out on a die of 600 x 600 um (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``, 21.2 minutes and 15.4 GB at its peak in detailed routing, with the machine shared with other runs). The clock tree is built with ``-max_skew 40`` (``syn/kt_sme_flat.mk``) and reaches its 195,103 sinks between 624 and 636 ps at WC on the placement, against 507 to 963 ps for the tree built without a limit. On the earlier RTL the layout without a hold margin missed hold at BC by 4.2 ps (TNS -11.7 ps) on six endpoints, from the input port ``mat_data[132]`` into the write data of a Y RAM macro, from X RAM entries into their read registers and from a FIFO write pointer into its macro. The repair after global routing had ended at +14.2 ps on the wires of global routing, and the routed wires took about 18 ps of it. The repair therefore keeps a hold margin of 25 ps, and on the current RTL it inserts 1,828 hold buffers (441 after the clock tree and 1,387 after global routing), 0.16% of the cells.
 
@@ -1307,11 +1307,11 @@ On the earlier RTL the packer missed hold at the slow corner by 4.6 ps (TNS -6.6
      - 3,511 (5.0%)
      - 1,248 (1.8%)
 
-With the limit the tree reaches its sinks between 395 and 417 ps at WC on the placement, and the budgets count from a register. The limit alone removed most of the buffers on the inputs and every one behind a macro's read data. The buffers left on register paths with 40 ps were single buffers on a register that keeps its value or on the entries of a FIFO, padded up to the margin. The layout with the limit and 40 ps held 70,515 cells, with setup +320.7 / +1,435.6 ps and hold +52.3 / +23.8 ps. ``syn/kt_pack_flat.mk`` now sets the limit and a margin of 25 ps, still above the 21 ps that the lane inputs lost after routing, and the table of units gives that layout (``make pnr PNR_UNITS=kt_pack_flat JOBS=3``, 3.0 minutes and 2.0 GB). It holds 1,248 hold buffers (882 after the clock tree and 366 after global routing), 1.8% of its 68,252 cells. Nearly all of them lie between a register or ``prec_data`` and the write data of a macro, because the macros' Liberty asks 50 ps of hold on their data pins, against at most about 13 ps for a register. Its worst hold paths at WC run from ``stat_record`` into the statistics skid buffer and at BC from ``prec_data`` into a line queue macro, and setup at WC rose from +105.8 to +303.1 ps. The precoder with its taps keeps a hold margin of 20 ps and the small-matrix engine one of 25 ps, and the other units are laid out without a margin.
+With the limit the tree reaches its sinks between 395 and 417 ps at WC on the placement, and the budgets count from a register. The limit alone removed most of the buffers on the inputs and every one behind a macro's read data. The buffers left on register paths with 40 ps were single buffers on a register that keeps its value or on the entries of a FIFO, padded up to the margin. The layout with the limit and 40 ps held 70,515 cells, with setup +320.7 / +1,435.6 ps and hold +52.3 / +23.8 ps. ``syn/kt_pack_flat.mk`` now sets the limit and a margin of 25 ps, still above the 21 ps that the lane inputs lost after routing (``make pnr PNR_UNITS=kt_pack_flat JOBS=3``, 3.0 minutes and 2.0 GB). That layout held 1,248 hold buffers (882 after the clock tree and 366 after global routing), 1.8% of its 68,252 cells. The packer was laid out again with the same settings once its start took over the count of status word 0x1C from the job queue, and the table of units gives that layout (``make pnr PNR_UNITS=kt_pack_flat JOBS=2``), with 2,232 hold buffers (891 after the clock tree and 1,341 after global routing), 3.3% of its 68,182 cells. Nearly all of them lie between a register or ``prec_data`` and the write data of a macro, because the macros' Liberty asks 50 ps of hold on their data pins, against at most about 13 ps for a register. Its worst hold paths at WC run from ``stat_record`` into the statistics skid buffer and at BC from ``prec_data`` into a line queue macro, and setup at WC rose from +105.8 to +303.1 ps. The precoder with its taps keeps a hold margin of 20 ps and the small-matrix engine one of 25 ps, and the other units are laid out without a margin.
 
 We time the ports after clock tree synthesis with the budgets of ``syn/constraints.sdc`` moved by the earliest clock arrival at the unit's own registers (``syn/port_budget.tcl``). Each port meets a register of a neighbouring unit on the same clock tree, and without the move every input misses hold by the whole insertion delay. At 64 lanes the Gram array missed hold by 457 ps on its inputs on the ideal-clock budgets, and the repair had inserted 74,815 delay buffers before the run was stopped. The move is the earliest arrival over both corners. The small-matrix engine, the scheduler, the transform pass, the precoder, the packer, the read manager and the ingress count their budgets from the arrival at their earliest register clock pin in each corner instead (``PORT_BUDGET_PER_CORNER=1`` in their files under ``syn/``), because their trees are about 90 to 245 ps slower at WC than at BC and every input would meet its register that much later than its budget assumes.
 
-The two DMA managers, the registers with the job queue and the ingress were laid out again on the current RTL to count their hold buffers (``make pnr PNR_UNITS=<unit> JOBS=3``), and every figure of their rows came out as before. Their port budgets moved by the earliest clock arrival over both corners. The table gives the buffers that the repair logs report after the clock tree and after global routing, and the largest groups that ``make hold-trace HOLD_UNIT=<unit>`` finds on the routed netlist.
+The two DMA managers and the ingress were laid out again to count their hold buffers (``make pnr PNR_UNITS=<unit> JOBS=3``), and every figure of their rows came out as before. The registers with the job queue are counted on the layout of their row in the table of units (``JOBS=2``). Their port budgets moved by the earliest clock arrival over both corners. The table gives the buffers that the repair logs report after the clock tree and after global routing, and the largest groups that ``make hold-trace HOLD_UNIT=<unit>`` finds on the routed netlist.
 
 .. list-table::
    :header-rows: 1
@@ -1329,9 +1329,9 @@ The two DMA managers, the registers with the job queue and the ingress were laid
      - 0.8%
      - 119 from ``w_data`` and ``w_strb`` into the write data skid buffer
    * - ``kt_ctl_flat``
-     - 553 (277, 276)
-     - 1.9%
-     - 418 from ``desc_rsp_data`` into ``desc_words_q``, 123 from the error ports into ``err_q``
+     - 650 (375, 275)
+     - 2.2%
+     - 498 from ``desc_rsp_data`` into ``desc_words_q``, 108 from the error ports into ``err_q``
    * - ``kt_ingress_flat``
      - 18,519 (12,303, 6,216)
      - 6.4%
@@ -1346,14 +1346,14 @@ The equivalence check (its target is in ``tools/README.rst``) is run with ``EQ_N
 
 - ``EQ_UNIT=kt_demap_flat``, the whole demapper, with ``EQ_RESET="rst_n: 0"``. The routed unit of the current RTL passes in 91 s with its synthesis, and in 94 s with the full claim. Its reference (``make equiv-ref EQ_UNIT=kt_demap_flat``) holds one unknown value, the finding ``x MemRead``, which is not the contents of a RAM before its first write but the arm of the read of the 12-entry output FIFO (``u_demap.u_fifo``, in flops, ``kt_fifo.sv`` line 69) for read pointers 12 to 15, where the FIFO's own bound test gives zero, so it is never selected.
 - ``EQ_UNIT=kt_demap_lane``, with registers starting from any state, because the lane has no reset. The routed lane of the current RTL passes in 43 s with its synthesis on its 64 output bits, and in 37 s with the full claim. Its reference holds no unknown value.
-- ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles. The routed unit of the current RTL, laid out again with the same figures, passes in 10 s with its synthesis on its 2,741 output bits, and an earlier layout with the same figures passed the full claim in 10 s. Its reference holds no x, z or undriven finding, because the producer index is written under one enable with a two-way data select.
+- ``EQ_UNIT=kt_ctl_flat``, with ``EQ_RESET="rst_n: 0"``, from a reset of two cycles. The routed unit of the current RTL, whose job queue starts the count of status word 0x1C, passes in 34 s with its synthesis. The layout before that change passed in 10 s on its 2,741 output bits, and an earlier layout with the same figures passed the full claim in 10 s. Its reference holds no x, z or undriven finding, because the producer index is written under one enable with a two-way data select.
 - ``EQ_UNIT=kt_dma_wr_flat``, with the same reset, on its 720 output bits. The routed write manager of the current RTL, laid out again with the same figures, passes in 4 s with its synthesis, and an earlier layout with the same figures passed the full claim in 6 s. Its split registers and error details are written under one enable with a two-way data select, so its reference holds unknown constants (finding ``x Const``) only in the write data skid buffer (``u_w_skid``), at ``skid_valid`` and ``out_data``. Each is the default input of a two-way select whose result a hold multiplexer loads only when one of the same two selects is set, so it is never loaded, but the proof lets it take any value. The skid buffer was left as it is, because every unit uses it.
 - ``EQ_UNIT=kt_dma_rd_flat``, with the same reset, on its 1,179 output bits. The routed read manager of the current RTL, with its port budgets per corner and the fix for beats before the address handshake, passes in 4 s with its synthesis. A layout with one budget over both corners passed the full claim in 7 s. Its reference holds unknown constants of the same form, never loaded, in the request split registers (``split_valid``, ``split_addr``, ``split_beats`` and bits 5:0 of ``split_route``) and in ``id_code`` and ``id_detail`` of each of the 16 IDs.
 - ``EQ_UNIT=kt_precoder_flat``, the precoder with its two taps, with the same reset, on its 3,589 output bits and the 15,684 pins of its 234 RAM macros. The routed unit of the current RTL, with its hold margin, passes in 82 s with its synthesis. Its reference holds only the finding ``x Const``, which comes from flop arrays whose entries are written part by part under one index: the fields of ``slot_info`` and the shifts of ``slot_shift`` in ``kt_precoder`` and the two fields of ``key_queue`` in the channel tap. Every part of such an entry is written in the same cycle, so no unknown value is stored, and a copy of the sources with whole-entry writes gives a reference without the finding. The precoder without its taps passed the full claim in 110 s on the routed netlist of the current RTL, and on the earlier RTL its reference read an unknown value past the single row of the H and X slot RAMs and of the output FIFO's RAM.
-- ``EQ_UNIT=kt_fetch_flat``, with the same reset, on its 3,335 output bits. The routed fetch unit passes in 4 s with its synthesis. Its reference holds unknown constants (finding ``x Const``) of the two-way form of the DMA managers, as the default of the selects by ``start`` and ``tile_end`` that load ``tiles_left``, ``tile_index``, ``tile_last``, ``chn_tile_addr`` and ``smp_tile_addr`` in the tile fetch, which are loaded only when one of the two is set.
+- ``EQ_UNIT=kt_fetch_flat``, with the same reset, on its 3,335 output bits. The routed fetch unit passes in 4 s with its synthesis, and its layout on the RTL whose job link carries the count of status word 0x1C passes as well. Its reference holds unknown constants (finding ``x Const``) of the two-way form of the DMA managers, as the default of the selects by ``start`` and ``tile_end`` that load ``tiles_left``, ``tile_index``, ``tile_last``, ``chn_tile_addr`` and ``smp_tile_addr`` in the tile fetch, which are loaded only when one of the two is set.
 - ``EQ_UNIT=kt_chol_flat EQ_BOXES=kt_chol_core``, the whole Cholesky engine with the same reset, whose five cores are boxes compared at their pins (``make equiv EQ_UNIT=kt_chol_flat EQ_BOXES=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care JOBS=3``). The routed engine of the current RTL passes in 39 s and 1.7 GB with its synthesis, on 1,194 output bits and the 3,025 input pins of the five cores, and each core is proved on its own below. The reference holds the finding ``x Index`` at the response read ``core_x_data[core_of(read_unit)]`` in ``kt_chol.sv``, which selects one of the five cores with a 3-bit index, so the reference reads x at 5 to 7. ``core_of`` returns only 0 to 4, so the read cannot pass the end of the array in operation. In a copy of the RTL that selects the core's row without an index the finding was gone. The full claim has not been run on the engine.
 
-With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL, laid out with the skew limit, passes in 31 s with its synthesis (668 output bits, 4,576 pins of its 56 macros), where its layout without the limit had passed in 27 s and in 25 s with the full claim, the routed scheduler of the current RTL in 41 s with its synthesis (3,613 output bits, 29,708 pins of its 210 macros) and in 50 s with the full claim, the routed ingress of the current RTL, with its port budgets per corner, with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 62 s (87 s with its synthesis, 5.0 GB), where a layout with one budget over both corners had passed the full claim in 98 s, and the routed Cholesky core of the current RTL, routed on M2 to M6, in 2.8 minutes and 7.8 GB with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care JOBS=3``). The earlier layout of the core on M2 to M7 passed that check in 3.4 minutes and the full claim in 3.3 minutes, and the full claim has not been run on the layout on M2 to M6. The core's reference holds an unknown constant (finding ``x Const``) as the default input of the two-way select that loads ``flush`` of each context in ``kt_chol_core.sv``, which a retry sets and the end of the flight clears. The select is loaded only when one of its two conditions holds, so the constant is never loaded. The finding ``x Index`` is the fourth entry of the context view. The RTL pads ``view`` with a zero entry, so that ``view[grant_ctx]`` and ``view[adopt_ctx]`` read zero at context 3, but the reference selects among the three written entries only and reads x there. In a copy of the RTL that reads the view without an index the finding was gone. The ingress's unknown constants (``x Const``) are the defaults of two-way selects that are never loaded, in ``chan_head``, ``err.valid``, the 36 entries of ``stats`` and ``block``, ``running`` and ``step`` of the stream. Its finding ``x Index`` lies at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, where the reference reads the three-slot arrays unpadded and gets x at slot 3, while the RTL reads their zero-padded copies there. The slot number comes from a search of slots 0 to 2 and can never be 3. The packer's 27 unknown constants (finding ``x Const``) are the defaults of two-way selects that are never loaded, in ``quad_q``, ``quad_base_q``, ``symbol_q``, ``symbol_base_q``, ``sc_q``, ``sc_word_q``, ``rb_q``, ``rb_base_q``, ``rb_left_q`` and ``group_last_q`` of the fill, ``layer_q``, ``layer_addr_q``, ``symbol_q``, ``word_q``, ``scratch_addr_q`` and ``sc_offset_q`` of the drain, ``sc_q``, ``entry_q``, ``totals_q``, ``addr_q``, ``scale_run_q`` and ``scale_layer_q`` of the statistics writer, ``skid_valid`` and ``out_data`` of the fill's and the statistics writer's skid buffers, and ``req_q_valid``. On the earlier RTL, whose gather banks could be read past their end, the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner. The scheduler's reference on the current RTL (``make equiv-ref EQ_UNIT=kt_bp_sched_flat``) holds no x, z or undriven finding, and its ``out/ref.v`` has no unknown constant and no shift-read that can pass the end of its word. The routed Gram array of the current RTL at 64 lanes passes with ``EQ_GOLDEN_X=dont_care`` in 243 s and with the full claim in 329 s (1,155 output bits, 2,880 pins of its 20 macros). Its reference (``make equiv-ref EQ_UNIT=kt_gram_flat``, which takes ``Lanes=64``) holds ``x Const`` as the default input of the two-way selects of ``kind`` (``kt_gram.sv`` line 121) and ``u_rows.position`` (``kt_gram_rows.sv`` lines 159 to 169), whose enables are set only with one of the two selects or with a reset or start that overrides them, ``x MemRead`` in the read of the six-entry row queue (``u_rows.u_queue``) at read pointers 6 and 7, and ``x Index`` in the reads of ``y_store`` past its 12 symbols in each of the 64 lanes (``kt_gram_array.sv`` line 147), where the bound tests of ``kt_fifo.sv`` line 69 and ``kt_gram_array.sv`` line 146 give zero, so none of its unknown values is ever loaded. The routed transform pass of the current RTL, with its IDFT, the demapper input mux and no black boxes beyond its 283 RAM macros, passes in the same way in 201 s with its synthesis (453 output bits, 21,678 macro pins). Without the mux it also passed the full claim, in 205 s. Its reference holds unknown constants (finding ``x Const``) only as the defaults of selects that are loaded when one of their conditions holds, in the scratch reader (``req_state``, ``req_symbol``, ``row_addr``, ``chunk_addr``, ``beats_left``, ``point``, ``word`` and ``rd_active``) and in the pass control (``active``), and the finding ``x Index`` marks the collector's read of ``sums[{tap_group, k}]``, whose four-bit index cannot pass the 16 entries. Each of these runs names the unit in ``EQ_UNIT`` with ``EQ_RESET="rst_n: 0"``.
+With the reference's unknown values taken as don't care (``EQ_GOLDEN_X=dont_care``) the routed packer of the current RTL, whose start takes over the count of status word 0x1C, passes in 113 s with its synthesis on a machine shared with other runs, where its layout with the skew limit before that change had passed in 31 s (668 output bits, 4,576 pins of its 56 macros) and its layout without the limit in 27 s and in 25 s with the full claim, the routed scheduler of the current RTL in 41 s with its synthesis (3,613 output bits, 29,708 pins of its 210 macros) and in 50 s with the full claim, the routed ingress of the current RTL, with its port budgets per corner, with 11,533 compare points (1,921 output bits and 9,612 macro pins) in 62 s (87 s with its synthesis, 5.0 GB), where a layout with one budget over both corners had passed the full claim in 98 s, and the routed Cholesky core of the current RTL, routed on M2 to M6, in 2.8 minutes and 7.8 GB with its synthesis on 609 output bits and 5,760 macro pins (``make equiv EQ_UNIT=kt_chol_core EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care JOBS=3``). The earlier layout of the core on M2 to M7 passed that check in 3.4 minutes and the full claim in 3.3 minutes, and the full claim has not been run on the layout on M2 to M6. The core's reference holds an unknown constant (finding ``x Const``) as the default input of the two-way select that loads ``flush`` of each context in ``kt_chol_core.sv``, which a retry sets and the end of the flight clears. The select is loaded only when one of its two conditions holds, so the constant is never loaded. The finding ``x Index`` is the fourth entry of the context view. The RTL pads ``view`` with a zero entry, so that ``view[grant_ctx]`` and ``view[adopt_ctx]`` read zero at context 3, but the reference selects among the three written entries only and reads x there. In a copy of the RTL that reads the view without an index the finding was gone. The ingress's unknown constants (``x Const``) are the defaults of two-way selects that are never loaded, in ``chan_head``, ``err.valid``, the 36 entries of ``stats`` and ``block``, ``running`` and ``step`` of the stream. Its finding ``x Index`` lies at ``chan0_tile``, ``chan0_count``, ``smp0_tile`` and ``smp0_count``, where the reference reads the three-slot arrays unpadded and gets x at slot 3, while the RTL reads their zero-padded copies there. The slot number comes from a search of slots 0 to 2 and can never be 3. The packer's 27 unknown constants (finding ``x Const``) are the defaults of two-way selects that are never loaded, in ``quad_q``, ``quad_base_q``, ``symbol_q``, ``symbol_base_q``, ``sc_q``, ``sc_word_q``, ``rb_q``, ``rb_base_q``, ``rb_left_q`` and ``group_last_q`` of the fill, ``layer_q``, ``layer_addr_q``, ``symbol_q``, ``word_q``, ``scratch_addr_q`` and ``sc_offset_q`` of the drain, ``sc_q``, ``entry_q``, ``totals_q``, ``addr_q``, ``scale_run_q`` and ``scale_layer_q`` of the statistics writer, ``skid_valid`` and ``out_data`` of the fill's and the statistics writer's skid buffers, and ``req_q_valid``. On the earlier RTL, whose gather banks could be read past their end, the packer's proof with the full claim ran with ``EQ_BUDGET=3000`` and took 4,663 s of processor time at a load average of about 20, with no relation found between its registers and 382 registers of the reference without a partner. The scheduler's reference on the current RTL (``make equiv-ref EQ_UNIT=kt_bp_sched_flat``) holds no x, z or undriven finding, and its ``out/ref.v`` has no unknown constant and no shift-read that can pass the end of its word. The routed Gram array of the current RTL at 64 lanes passes with ``EQ_GOLDEN_X=dont_care`` in 243 s and with the full claim in 329 s (1,155 output bits, 2,880 pins of its 20 macros). Its reference (``make equiv-ref EQ_UNIT=kt_gram_flat``, which takes ``Lanes=64``) holds ``x Const`` as the default input of the two-way selects of ``kind`` (``kt_gram.sv`` line 121) and ``u_rows.position`` (``kt_gram_rows.sv`` lines 159 to 169), whose enables are set only with one of the two selects or with a reset or start that overrides them, ``x MemRead`` in the read of the six-entry row queue (``u_rows.u_queue``) at read pointers 6 and 7, and ``x Index`` in the reads of ``y_store`` past its 12 symbols in each of the 64 lanes (``kt_gram_array.sv`` line 147), where the bound tests of ``kt_fifo.sv`` line 69 and ``kt_gram_array.sv`` line 146 give zero, so none of its unknown values is ever loaded. The routed transform pass of the current RTL, with its IDFT, the demapper input mux and no black boxes beyond its 283 RAM macros, passes in the same way in 201 s with its synthesis (453 output bits, 21,678 macro pins). Without the mux it also passed the full claim, in 205 s. Its reference holds unknown constants (finding ``x Const``) only as the defaults of selects that are loaded when one of their conditions holds, in the scratch reader (``req_state``, ``req_symbol``, ``row_addr``, ``chunk_addr``, ``beats_left``, ``point``, ``word`` and ``rd_active``) and in the pass control (``active``), and the finding ``x Index`` marks the collector's read of ``sums[{tap_group, k}]``, whose four-bit index cannot pass the 16 entries. Each of these runs names the unit in ``EQ_UNIT`` with ``EQ_RESET="rst_n: 0"``.
 
 The reference of the small-matrix engine (``make equiv-ref EQ_UNIT=kt_sme_flat``, 0.5 s and 114 MB) holds ``x Const`` only as the default input of the selects of 11 control registers that the case on the state writes in some of its arms alone (``pass_row`` and ``wait_count`` at ``kt_sme_step_load.sv`` line 394, ``term``, ``pass_row``, ``pass_wait``, ``comp_layers``, ``comp_terms`` and ``group`` at ``kt_sme_step_seq.sv`` line 134, and ``feed``, ``stored`` and ``norm_issued`` at ``kt_sme_step_init.sv`` line 569), whose enables are set only in those arms, and its ``x Index`` has no unknown value behind it, because it comes from the reads of ``param_x_shift``, ``param_mu``, ``param_scale`` and ``param_shift`` (``kt_sme.sv`` lines 426 and 512 to 514), which the reference builds as shifts over the rows that each index can reach, and none of these shifts can pass the end of its word.
 
