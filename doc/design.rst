@@ -1364,7 +1364,7 @@ The routed small-matrix engine of the current RTL passes with ``EQ_GOLDEN_X=dont
 Netlist of the top
 ~~~~~~~~~~~~~~~~~~
 
-``make netlist`` synthesizes the default build with the Gram array at 64 lanes, the smallest that it accepts, with every module kept with its own ports. On this RTL, with the read manager's fix for beats before the address handshake, it gives 4,624,560 cells, 838,150 registers and 1.04 mm^2 (``JOBS=3``). Before that fix it gave 4,624,438 cells in 2.7 minutes and 4.6 GB with ``JOBS=2``, and the two runs below passed on that netlist with the figures given. Its estimate misses 3,125 ps by 91 ps, and no path across a module border is timed in that build. ``make netlist-xstart`` starts that netlist from unknown state, and every control output is known through reset and the 80 cycles checked (34 s, 6.5 GB). ``make netlist-test`` runs ``top_smoke`` at seed 1 on it and passes at cycle 1,169, with every byte that the model claims in memory correct and no stray byte (81 s, 7.1 GB). On the netlist after the fix both pass again (18 s of simulation and 6.8 GB, and 50 s and 7.5 GB). On the earlier RTL the same build took 16.8 minutes and 5.2 GB for 4,833,789 cells, and both runs passed as well. Most of the memory of the flat build goes into the Gram array's operand banks, which synthesis builds as memories. Built as plain registers, the Gram array alone took 1.8 GB where it had run out of 2.5 GB, but a flat top in that form has not been built.
+``make netlist`` synthesizes the default build with the Gram array at 64 lanes, the smallest that it accepts, with every module kept with its own ports. On this RTL it gives 4,625,282 cells and 838,280 registers (5.9 minutes and 4.8 GB with ``JOBS=3``, on a machine shared with a layout and a CI run). Its estimate misses 3,125 ps by 91 ps, and no path across a module border is timed in that build. ``make netlist-xstart`` starts that netlist from unknown state, and every control output is known through reset and the 80 cycles checked (24 s, 6.9 GB). ``make netlist-test`` runs ``top_smoke`` at seed 1 on it and passes at cycle 1,169, with every byte that the model claims in memory correct and no stray byte (70 s, 7.3 GB). On the RTL of release 1.0 before the read manager's fix the build gave 4,624,438 cells in 2.7 minutes and 4.6 GB with ``JOBS=2``, and both runs passed on it as well. On the earlier RTL the same build took 16.8 minutes and 5.2 GB for 4,833,789 cells, and both runs passed as well. Most of the memory of the flat build goes into the Gram array's operand banks, which synthesis builds as memories. Built as plain registers, the Gram array alone took 1.8 GB where it had run out of 2.5 GB, but a flat top in that form has not been built.
 
 Testbench notes
 ---------------
