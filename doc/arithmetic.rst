@@ -380,7 +380,7 @@ Error bound
 Against the exact unitary IDFT y (floating point, clamped to +-32767), every transform keeps an error e that satisfies, in output LSB per I or Q value:
 
 - RMS of e at most ``0.45 + 1.5e-4 sigma``
-- largest |e| at most ``2.5 + 6e-4 sigma``
+- largest ``|e|`` at most ``2.5 + 6e-4 sigma``
 
 where sigma is the RMS of the exact output over its I and Q values. At unit energy (sigma = 2,896) this is 0.88 LSB RMS and 4.2 LSB peak. The fixed part covers the final rounding (0.29 LSB RMS). The part in sigma covers the rounding of the four stages and the error of the roots and twiddles.
 

@@ -153,7 +153,7 @@ Tests
 Mutants and cover points
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make mutants`` kills 60 of the 68 deliberate test bugs of ``dv/mutants/mutants.tsv``. Every survivor must be listed here. One that ``dv/mutants/equiv.tsv`` does not prove equivalent counts as waived, whatever its line says, and ``make mutants`` fails on more than two such survivors, on a waiver without its reason, on a survivor that is not listed, and on a mutant whose test ended without a verdict (a build error or a wall-clock time-out) unless it is proved equivalent.
+``make mutants`` kills 59 of the 67 deliberate test bugs of ``dv/mutants/mutants.tsv``. Every survivor must be listed here. One that ``dv/mutants/equiv.tsv`` does not prove equivalent counts as waived, whatever its line says, and ``make mutants`` fails on more than two such survivors, on a waiver without its reason, on a survivor that is not listed, and on a mutant whose test ended without a verdict (a build error or a wall-clock time-out) unless it is proved equivalent.
 
 - Mutant ``m20`` is proved equivalent, because the changed comparison differs only at a pivot of exactly 16 bits, where both forms give a shift of zero (``kt_chol_factor``).
 - Mutant ``m30`` is proved equivalent, because the wrong reset value of the packer's request-shown flag lasts into the first cycle after reset only, when the request register is empty by its own reset (``kt_pack``). The flag (``req_shown_q``) is left unpaired in the table, and ``wr.req_valid`` is the only point left to SAT.
