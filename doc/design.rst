@@ -1122,10 +1122,10 @@ Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` 
      - +23.8 / +1,190.4 ps, TNS 0 / 0
      - +73.0 / +29.4 ps, TNS 0 / 0
    * - ``kt_sme_flat`` (equalization and steps on one array), current RTL
-     - 1,173,949 (55)
-     - 1,243,115 nets, 0 open, 0 rule errors
-     - +414.3 / +1,255.4 ps, TNS 0 / 0
-     - +48.2 / +23.2 ps, TNS 0 / 0
+     - 1,254,740 (55)
+     - 1,323,937 nets, 0 open, 0 rule errors
+     - +442.9 / +943.5 ps, TNS 0 / 0
+     - +48.8 / +13.0 ps, TNS 0 / 0
    * - ``kt_pack_flat``, current RTL
      - 68,182 (56)
      - 74,394 nets, 0 open, 0 rule errors
@@ -1177,7 +1177,7 @@ Rows marked "current RTL" were taken on the RTL of this release with ``JOBS=3`` 
      - +583.3 / +1,539.6 ps, TNS 0 / 0
      - +45.8 / +37.0 ps, TNS 0 / 0
 
-The hold repair of every unit stays below 5% of its cells. The counts come from the repair logs of the layouts in the table, after the clock tree and after global routing together. The demapper lane was counted on a second layout with the same figures as its row.
+The hold repair of every unit but the small-matrix engine stays below 5% of its cells. The counts come from the repair logs of the layouts in the table, after the clock tree and after global routing together. The demapper lane was counted on a second layout with the same figures as its row.
 
 .. list-table::
    :header-rows: 1
@@ -1198,8 +1198,8 @@ The hold repair of every unit stays below 5% of its cells. The counts come from 
      - 408
      - 0.4%
    * - ``kt_sme_flat``
-     - 1,828
-     - 0.16%
+     - 85,664
+     - 6.8%
    * - ``kt_pack_flat``
      - 2,232
      - 3.3%
@@ -1241,7 +1241,7 @@ The precoder unit holds the channel tap, the inverse tap and the precoder, wired
 
 The fetch unit holds the tile fetch and the arbiters in front of the two read managers. Each arbiter passes the read data of its manager to both of its requesters, so the unit has about 7,460 ports, nearly all of them data, and ``syn/kt_fetch_flat.mk`` gives it a die of 220 x 220 um for their pins. Its hold repair inserts one buffer, after global routing. Its job link gained the count of status word 0x1C, which the tile fetch does not read, and the unit laid out again on that RTL gave exactly the figures of its row.
 
-The small-matrix engine is laid out on a die of 600 x 600 um (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``, 21.2 minutes and 15.4 GB at its peak in detailed routing, with the machine shared with other runs). The clock tree is built with ``-max_skew 40`` (``syn/kt_sme_flat.mk``) and reaches its 195,103 sinks between 624 and 636 ps at WC on the placement, against 507 to 963 ps for the tree built without a limit. On the earlier RTL the layout without a hold margin missed hold at BC by 4.2 ps (TNS -11.7 ps) on six endpoints, from the input port ``mat_data[132]`` into the write data of a Y RAM macro, from X RAM entries into their read registers and from a FIFO write pointer into its macro. The repair after global routing had ended at +14.2 ps on the wires of global routing, and the routed wires took about 18 ps of it. The repair therefore keeps a hold margin of 25 ps, and on the current RTL it inserts 1,828 hold buffers (441 after the clock tree and 1,387 after global routing), 0.16% of the cells.
+The small-matrix engine is laid out on a die of 600 x 600 um. The clock tree is built with ``-max_skew 40`` (``syn/kt_sme_flat.mk``) and reaches its 195,103 sinks between 624 and 636 ps at WC on the placement, against 507 to 963 ps for the tree built without a limit. On the earlier RTL the layout without a hold margin missed hold at BC by 4.2 ps (TNS -11.7 ps) on six endpoints, from the input port ``mat_data[132]`` into the write data of a Y RAM macro, from X RAM entries into their read registers and from a FIFO write pointer into its macro. The repair after global routing had ended at +14.2 ps on the wires of global routing, and the routed wires took about 18 ps of it. With a hold margin of 25 ps the repair inserted 1,828 hold buffers (441 after the clock tree and 1,387 after global routing), 0.16% of the cells, on the RTL before the engine's two-side discard of aborted beats. On the current RTL the same margin ended the repair after global routing at +25.0 ps with 8,636 buffers, and the routed unit missed hold at BC by 8.7 ps (TNS -21.3 ps) on register paths of the step pipeline (``meta``) and of the step storage's read registers, where the routed wires took about 34 ps from the repair's figure. ``syn/kt_sme_flat.mk`` therefore keeps a margin of 45 ps. The table gives that layout (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``, 43 minutes and 15.6 GB at its peak, on a machine shared with a CI run). It meets hold with +48.8 / +13.0 ps, but the repair after the clock tree found 77,488 endpoints below the margin and inserted 78,307 buffers, and 7,357 more after global routing, 85,664 in all (6.8% of the cells), because most register paths of the engine hold between 25 and 45 ps at BC. A margin between the two has not been tried.
 
 The Cholesky core is routed on M2 to M6 only (``syn/kt_chol_core.mk``), so that the whole engine can pass over it on M7. Its row comes from ``make pnr PNR_UNITS=kt_chol_core JOBS=3``, which took 7.6 minutes and 5.1 GB with the abstract, and its hold repair inserted 11,996 buffers (8,028 after the clock tree and 3,968 after global routing), 3.5% of its cells. The same target on M2 to M7, as the core was laid out before, gave exactly the figures of the earlier row (337,303 cells, 393,862 nets, setup +871.2 / +1,721.0 ps, hold +36.4 / +14.2 ps) with 9,739 hold buffers (2.9%).
 

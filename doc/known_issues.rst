@@ -36,6 +36,7 @@ Layout:
 - The full design has not been laid out. Each unit is laid out alone (``make pnr PNR_UNITS=<unit>``). On the RTL of this release fifteen units route with no rule error and no negative setup or hold slack at either corner: the whole demapper, the demapper lane, the Cholesky core, the whole Cholesky engine with its five cores as hard macros, the packer, both DMA managers, the registers with the job queue, the scheduler, the precoder with its two taps, the ingress, the Gram array at 64 lanes, the transform pass with its IDFT and input mux, the tile fetch with both read arbiters, and the small-matrix engine.
 - Every module of the default build is in a unit of ``PNR_UNITS``. Two instances are laid out only at other parameters: the channel read manager (``u_dma_chn``, 512-bit data) is laid out as the 1,024-bit sample manager, and the Gram array at 64 lanes.
 - The Cholesky core, routed on M2 to M6 so that the engine can pass over it, meets hold by only 6.3 ps at WC and 8.6 ps at BC (``make pnr PNR_UNITS=kt_chol_core``).
+- The small-matrix engine meets hold at BC with 13.0 ps only by a repair margin of 45 ps, which inserts 85,664 hold buffers, 6.8% of its cells (``make pnr PNR_UNITS=kt_sme_flat``). With 25 ps it inserted 8,636 and missed hold at BC by 8.7 ps. A margin between the two, or a tree that narrows the skew at BC, has not been tried.
 - The whole Cholesky engine meets setup at WC by only 23.8 ps, on the completion pick from the done flags of one core to the accept input of another (``make pnr PNR_UNITS=kt_chol_flat``). Its floorplan is drawn for the pin edges that the core's own layout chose, which nothing fixes, so a new layout of the core can need a new floorplan of the engine. The wires of the engine pass over the cores on M7, and their coupling to the cores' own wires is in neither the cores' timing models nor the engine's extraction.
 - The port timing of the unit layouts assumes that every neighbouring unit sees the same clock insertion delay as the unit itself. The input hold and output setup checks are pessimistic, and the input setup check is optimistic by the spread of the insertion delay.
 
