@@ -1241,7 +1241,7 @@ The precoder unit holds the channel tap, the inverse tap and the precoder, wired
 
 The fetch unit holds the tile fetch and the arbiters in front of the two read managers. Each arbiter passes the read data of its manager to both of its requesters, so the unit has about 7,460 ports, nearly all of them data, and ``syn/kt_fetch_flat.mk`` gives it a die of 220 x 220 um for their pins. Its hold repair inserts one buffer, after global routing. Its job link gained the count of status word 0x1C, which the tile fetch does not read, and the unit laid out again on that RTL gave exactly the figures of its row.
 
-The small-matrix engine is laid out on a die of 600 x 600 um. The clock tree is built with ``-max_skew 40`` (``syn/kt_sme_flat.mk``) and reaches its 195,103 sinks between 624 and 636 ps at WC on the placement, against 507 to 963 ps for the tree built without a limit. On the earlier RTL the layout without a hold margin missed hold at BC by 4.2 ps (TNS -11.7 ps) on six endpoints, from the input port ``mat_data[132]`` into the write data of a Y RAM macro, from X RAM entries into their read registers and from a FIFO write pointer into its macro. The repair after global routing had ended at +14.2 ps on the wires of global routing, and the routed wires took about 18 ps of it. With a hold margin of 25 ps the repair inserted 1,828 hold buffers (441 after the clock tree and 1,387 after global routing), 0.16% of the cells, on the RTL before the engine's two-side discard of aborted beats. On the current RTL the same margin ended the repair after global routing at +25.0 ps with 8,636 buffers, and the routed unit missed hold at BC by 8.7 ps (TNS -21.3 ps) on register paths of the step pipeline (``meta``) and of the step storage's read registers, where the routed wires took about 34 ps from the repair's figure. ``syn/kt_sme_flat.mk`` therefore keeps a margin of 45 ps. The table gives that layout (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``, 43 minutes and 15.6 GB at its peak, on a machine shared with a CI run). It meets hold with +48.8 / +13.0 ps, but the repair after the clock tree found 77,488 endpoints below the margin and inserted 78,307 buffers, and 7,357 more after global routing, 85,664 in all (6.8% of the cells), because most register paths of the engine hold between 25 and 45 ps at BC. A margin between the two has not been tried.
+The small-matrix engine is laid out on a die of 600 x 600 um. The clock tree is built with ``-max_skew 40`` (``syn/kt_sme_flat.mk``) and reaches its 195,103 sinks between 624 and 636 ps at WC on the placement, against 507 to 963 ps for the tree built without a limit. On the earlier RTL the layout without a hold margin missed hold at BC by 4.2 ps (TNS -11.7 ps) on six endpoints, from the input port ``mat_data[132]`` into the write data of a Y RAM macro, from X RAM entries into their read registers and from a FIFO write pointer into its macro. The repair after global routing had ended at +14.2 ps on the wires of global routing, and the routed wires took about 18 ps of it. With a hold margin of 25 ps the repair inserted 1,828 hold buffers (441 after the clock tree and 1,387 after global routing), 0.16% of the cells, on the RTL before the engine's two-side discard of aborted beats. On the current RTL the same margin ended the repair after global routing at +25.0 ps with 8,636 buffers, and the routed unit missed hold at BC by 8.7 ps (TNS -21.3 ps) on register paths of the step pipeline (``meta``) and of the step storage's read registers, where the routed wires took about 34 ps from the repair's figure. ``syn/kt_sme_flat.mk`` therefore keeps a margin of 45 ps. The table gives that layout (``make pnr PNR_UNITS=kt_sme_flat JOBS=4``, 43 minutes and 15.6 GB at its peak, on a machine shared with a CI run). It meets hold with +48.8 / +13.0 ps, but the repair after the clock tree found 77,488 endpoints below the margin and inserted 78,307 buffers, and 7,357 more after global routing, 85,664 in all (6.8% of the cells), because most register paths of the engine hold between 25 and 45 ps at BC. ``make hold-trace HOLD_UNIT=kt_sme_flat`` puts 62,450 of them on paths from an entry of a flop array to an entry of the same array (the step storage's P, W and R banks, the A, Z and upper-triangle banks of the step load and the X RAM of the equalization), and 1,864 on the step pipeline ``meta``. A margin between the two has not been tried.
 
 The Cholesky core is routed on M2 to M6 only (``syn/kt_chol_core.mk``), so that the whole engine can pass over it on M7. Its row comes from ``make pnr PNR_UNITS=kt_chol_core JOBS=3``, which took 7.6 minutes and 5.1 GB with the abstract, and its hold repair inserted 11,996 buffers (8,028 after the clock tree and 3,968 after global routing), 3.5% of its cells. The same target on M2 to M7, as the core was laid out before, gave exactly the figures of the earlier row (337,303 cells, 393,862 nets, setup +871.2 / +1,721.0 ps, hold +36.4 / +14.2 ps) with 9,739 hold buffers (2.9%).
 
