@@ -130,6 +130,10 @@ Tests
 - ``top_port_fatal`` arranges two error log entries in one cycle, the entry of a job whose status response is held and the read manager's fatal entry, over offsets of -2 to +2 cycles around the edge measured for the fatal entry in a run of its own. That the two reach the error logic in one cycle is inferred from those measurements and is not seen at the ports. Entries from more than two units in one cycle are not arranged.
 - ``top_port_fatal`` allows the fatal entry up to 64 cycles after 2 ``TIMEOUT`` from the sixteenth address handshake, which is the test's margin and not the specification's. Its check that no write is taken while halted starts 1,500 cycles after the fatal event, because the specification does not bound the writes that the write manager may already have queued.
 - An ``ERRLOG_POP`` of an empty log in the cycle of a new entry is not tested.
+- ``top_status_cycles`` holds word 0x1C to at least three edges less than the span from the descriptor's ``RLAST`` to the status record's address handshake, and to at most 24 less, because the specification states the lead on an idle write port only. Every record of seeds 1 to 3 falls short by exactly three.
+- The testbench prints a test as passed when only a checker assertion fired, so ``top_halt_offer``, ``top_tag_reuse`` and ``top_reset_edge`` show such a failure only in the simulator's exit status, which ``make test`` counts.
+- ``dma_rd_rate`` is a failing test, so a later loss of the channel manager's rate would change its figures but not the count of failed tests.
+- The checker properties that look back two or more cycles (``a_sum_token_issued``, ``a_norm_sum_from_group``, ``a_pass_write_from_read`` and ``a_rsp_from_beat``) look past a reset edge in the first cycles after it, so alone they do not show that a reset of one edge clears the pipelines they watch.
 - ``top_port_fatal`` makes the read ports unusable only. The fatal entry of the write port (``WRITE_ERROR``, detail 3) is not reached at the top level.
 - ``top_errlog_pop`` sees a dropped entry only as a missing ``irq``, so it accepts a drop whenever the pop came after the job's status response. A block that dropped an entry arriving in those few cycles would also pass. The entry of a rejected descriptor comes 5 cycles after its status response in most trials and 7 in some, so the test measures the edge on every trial and repeats trials until a pop meets an entry.
 - ``top_irq_race`` finds the edge that sets ``DONE`` from the first cycle in which ``irq`` is high, because the specification has ``irq`` follow ``IRQ_STATUS``. A registered ``irq`` would shift the test's W1C write by one edge.
