@@ -1359,7 +1359,7 @@ The reference of the small-matrix engine (``make equiv-ref EQ_UNIT=kt_sme_flat``
 
 For these four units every unknown constant of ``out/ref.v`` was followed through its cells to the register or port it feeds and to the RTL line that makes it, and every shift-read of the file was checked against the width of its index. None of these unknown values is storage before its first write or a register without reset, and none is ever loaded into a register or seen at an output.
 
-The routed small-matrix engine of the current RTL passes with ``EQ_GOLDEN_X=dont_care`` (``make equiv EQ_UNIT=kt_sme_flat EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care EQ_BUDGET=5400 JOBS=4``). The proof compared 1,382 output bits and the 5,830 pins of its 55 macros, and took 36 minutes of wall time and 9,771 s of CPU on four threads, 48 minutes with its synthesis, and 14.2 GB at its peak. It has not been run with the full claim.
+The routed small-matrix engine of the current RTL, laid out with the hold margin of 45 ps, passes with ``EQ_GOLDEN_X=dont_care`` (``make equiv EQ_UNIT=kt_sme_flat EQ_NETLIST=<routed netlist> EQ_RESET="rst_n: 0" EQ_GOLDEN_X=dont_care EQ_BUDGET=5400 JOBS=4``) in 57 minutes with its synthesis, about 50 of them in the search, and 14.2 GB at its peak, on six cores shared with a CI run. The layout before the engine's two-side discard passed the same check in 48 minutes with its synthesis, on 1,382 output bits and the 5,830 pins of its 55 macros. It has not been run with the full claim.
 
 Netlist of the top
 ~~~~~~~~~~~~~~~~~~
