@@ -23,6 +23,7 @@ Targets not met or not measured
 - An exact job at 32 antennas, 16 layers and 136 RBs takes 134,062 cycles (``make perf``, design figure), 82.1 cycles per subcarrier, against the Gram array's 41 and the 58 window words per subcarrier of the scheduler at 16 layers. The figure is close to the Cholesky interval C(U) = 82 of the cycle bound, but what sets it has not been traced.
 - The full-size design meets 3,125 ps at the slow corner by the synthesis estimate with 69 ps to spare (``make synth``), but three units miss the clock on the unbuffered netlist, by up to 12,190.2 ps in the IDFT behind an inverter that drives 328 loads unbuffered (``make synth-paths``). The clock has not been timed on a layout of the full design. The figures per unit are in ``doc/design.rst`` (section "Synthesis of the units").
 - The cost of the precoder export has not been measured on equal channels. With the export on both jobs ``make perf`` measures 119,739 cycles per slot against 119,630 without it, but its two jobs draw channels of their own (531 and 586 steps promoted against 0 and 4), so the two figures do not compare like for like.
+- CI aims at half an hour, and ``.ci/run`` must finish within the hour on a two-core machine. On this RTL the clean-clone run took 43.0 minutes on eight cores shared with a layout and equivalence proofs, and 80.6 minutes confined to two cores beside an equivalence proof (9,632 s of CPU, of which 4,488 s in ``make coverage``), against 45.8 minutes and 5,172 s of CPU on two cores for the RTL and tests of release 1.0 before the read manager's fix. By the CPU of each run in the eight-core run, the new top-level tests and the interval check of ``make test-sme_step`` at every U take about 1,000 s of it. The run has not been repeated on an idle machine, and the rest of the growth has not been traced.
 - ``sched:progress`` of ``make formal`` takes about 400 s of CPU, above the five minutes aimed at for one task.
 - The top-level coverage runs of ``.ci/run`` start only once every unit run has started, so on a machine with many cores they may leave a tail behind the other steps. In the two-core run of ``README.rst`` the two cores stayed busy throughout, and the tail has not been measured on eight cores. The ``top_min`` coverage build compiles at -O0 for three short runs (about 220 s of CPU), because its top parameters differ from those of the default testbench and it cannot share that build.
 
