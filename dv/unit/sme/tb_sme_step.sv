@@ -541,19 +541,7 @@ module tb_sme_step;
     end
   endtask
 
-  // Groups of twelve subcarriers, each equalized and, but for one base in adaptive mode, stepped,
-  // with every input valid and every output ready. The rate runs from the end of the first group
-  // to the end of the last, a group ending when its last beat and its last response have left.
-  // Interval E of the small-matrix engine in the cycle bound of doc/interface.rst
-  function automatic int engine_interval(input int layers, input int mode, input int terms);
-    int equalization = 12 * ((layers + 3) / 4) + layers;
-    int step = layers <= 8 ? (layers * layers + 7) / 8 + (layers * (layers + 1) + 15) / 16
-                           : (layers * layers + 3) / 4 + (layers * (layers + 1) + 7) / 8;
-    int with_terms = equalization + terms * step;
-    if (mode == 0) return equalization;
-    if (mode == 1) return equalization + step;
-    return with_terms > 36 + 4 * layers ? with_terms : 36 + 4 * layers;
-  endfunction
+`include "kt_tb_interval.svh"
 
   task automatic check_interval(input int layers, input int mode, input int terms, input real rate);
     if (rate > real'(engine_interval(layers, mode, terms))) begin
@@ -562,6 +550,9 @@ module tb_sme_step;
     end
   endtask
 
+  // Groups of twelve subcarriers, each equalized and, but for one base in adaptive mode, stepped,
+  // with every input valid and every output ready. The rate runs from the end of the first group
+  // to the end of the last, a group ending when its last beat and its last response have left.
   task automatic measure_joint(input int antennas, input int layers, input int mode,
                                input int terms, output real per_subcarrier);
     localparam int Groups = 6;

@@ -24,7 +24,7 @@ UNIT_TESTS += sme_step
 .PHONY: test-sme_step
 
 test-sme_step:
-	$(call tb_run,$(BUILD_DIR)/sme_step,tb_sme_step,+incdir+dv/model $(SME_STEP_SOURCES) $(SME_UNIT_DIR)/tb_sme_step.sv \
+	$(call tb_run,$(BUILD_DIR)/sme_step,tb_sme_step,+incdir+dv/model +incdir+dv/tb $(SME_STEP_SOURCES) $(SME_UNIT_DIR)/tb_sme_step.sv \
 	    $(KT_MODEL_DPI_SOURCES),,$(KT_MODEL_DPI_FLAGS),kt_sme_top)
 
 # Group plan of the step sequencer against a plan made lane by lane, from every start.
